@@ -36,7 +36,6 @@ module chn_ram_sp #(
     logic [   PAD_WIDTH-1:0]                wdata_pad;
     logic [MACRO_ADDR_W-1:0]                macro_addr;
     logic [       ROW_W-1:0]                row_sel;
-    logic [       ROW_W-1:0]                row_sel_s1;
     logic [        ROWS-1:0][PAD_WIDTH-1:0] row_rdata_s1;
 
     assign wdata_pad  = PAD_WIDTH'(req_wdata);
@@ -46,13 +45,6 @@ module chn_ram_sp #(
       assign row_sel = ROW_W'(req_addr >> MACRO_ADDR_W);
     end else begin : g_row_zero
       assign row_sel = '0;
-    end
-
-    // Row select follows the macro output by one cycle
-    always_ff @(posedge clk) begin
-      if (req_en) begin
-        row_sel_s1 <= row_sel;
-      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -72,7 +64,20 @@ module chn_ram_sp #(
       end
     end
 
-    assign array_rdata_s1 = WIDTH'(row_rdata_s1[row_sel_s1]);
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_sel_s1;
+
+      // Row select follows the macro output by one cycle
+      always_ff @(posedge clk) begin
+        if (req_en && !req_write) begin
+          row_sel_s1 <= row_sel;
+        end
+      end
+
+      assign array_rdata_s1 = WIDTH'(row_rdata_s1[row_sel_s1]);
+    end else begin : g_row_single
+      assign array_rdata_s1 = WIDTH'(row_rdata_s1[0]);
+    end
 
   end else begin : g_flops
 
@@ -110,8 +115,16 @@ module chn_ram_sp #(
   // Output register
   // ===========================================================================
 
+  logic read_s1;
+
   always_ff @(posedge clk) begin
-    rsp_rdata <= array_rdata_s1;
+    read_s1 <= req_en && !req_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s1) begin
+      rsp_rdata <= array_rdata_s1;
+    end
   end
 
 endmodule

@@ -328,11 +328,7 @@ package chn_pkg;
   endfunction
 
   function automatic logic [ADDR_W-1:0] prefix_mask(input logic [LEN_W-1:0] len);
-    logic [ADDR_W:0] ones;
-    logic [ LEN_W:0] shift;
-    shift = (LEN_W + 1)'(ADDR_W) - {1'b0, len};
-    ones  = {1'b1, {ADDR_W{1'b0}}} - ({{ADDR_W{1'b0}}, 1'b1} << shift);
-    return ones[ADDR_W-1:0];
+    return ~({ADDR_W{1'b1}} >> len);
   endfunction
 
 endpackage
