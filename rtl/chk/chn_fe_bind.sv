@@ -1,0 +1,29 @@
+// =============================================================================
+// chn_fe_bind.sv : binds the front end checker
+// =============================================================================
+
+bind chn_fe chn_fe_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .RPF      (RPF),
+    .CREDITS  (CREDITS)
+) u_fe_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lookup_req_valid    (lookup_req_valid),
+    .lookup_req_ready    (lookup_req_ready),
+    .lookup_req_vrf      (lookup_req_vrf),
+    .lookup_req_addr     (lookup_req_addr),
+    .lookup_req_src      (lookup_req_src),
+    .lookup_req_in_port  (lookup_req_in_port),
+    .lookup_req_tag      (lookup_req_tag),
+    .lookup_credit_return(lookup_credit_return),
+    .cfg_port_weight     (cfg_port_weight),
+    .cfg_merge_share     (cfg_merge_share),
+    .merge_fe_want       (merge_fe_want),
+    .fe_merge_grant      (fe_merge_grant),
+    .fe_slot_s1          (fe_slot_s1),
+    .port_eligible       (port_eligible),
+    .arb_grant_onehot    (arb_grant_onehot),
+    .queue_count         (queue_count),
+    .credit_q            (credit_q)
+);

@@ -1,0 +1,180 @@
+// =============================================================================
+// chn_fe_chk.sv : front end handshake, credit and arbiter checks
+// =============================================================================
+
+module chn_fe_chk
+  import chn_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS  = 4,
+    parameter bit          RPF        = 1'b0,
+    parameter int unsigned CREDITS    = DEFAULT_CREDITS,
+    parameter int unsigned WAIT_BOUND = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PORTS-1:0]                lookup_req_valid,
+    input logic [NUM_PORTS-1:0]                lookup_req_ready,
+    input logic [NUM_PORTS-1:0][    VRF_W-1:0] lookup_req_vrf,
+    input logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_addr,
+    input logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_src,
+    input logic [NUM_PORTS-1:0][IN_PORT_W-1:0] lookup_req_in_port,
+    input logic [NUM_PORTS-1:0][    TAG_W-1:0] lookup_req_tag,
+    input logic [NUM_PORTS-1:0]                lookup_credit_return,
+
+    input logic  [MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
+    input logic  [  SHARE_W-1:0]               cfg_merge_share,
+    input logic                                merge_fe_want,
+    input logic                                fe_merge_grant,
+    // Address fields are not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input slot_t                               fe_slot_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [NUM_PORTS-1:0]                        port_eligible,
+    input logic [NUM_PORTS-1:0]                        arb_grant_onehot,
+    input logic [NUM_PORTS-1:0][        $clog2(9)-1:0] queue_count,
+    input logic [NUM_PORTS-1:0][$clog2(CREDITS+1)-1:0] credit_q
+);
+
+  // The checker samples the unit's asynchronous reset for its disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+
+  logic weights_equal;
+  logic share_default;
+
+  always_comb begin
+    weights_equal = 1'b1;
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (cfg_port_weight[p] != cfg_port_weight[0]) begin
+        weights_equal = 1'b0;
+      end
+    end
+  end
+
+  assign share_default = cfg_merge_share >= SHARE_W'(DEFAULT_MERGE_SHARE);
+
+  // ===========================================================================
+  // Per-port checks
+  // ===========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+
+    // Client must hold a refused request unchanged
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_req_valid[p] && !lookup_req_ready[p] |=>
+        lookup_req_valid[p] && $stable(
+        lookup_req_vrf[p]
+    ) && $stable(
+        lookup_req_addr[p]
+    ) && $stable(
+        lookup_req_src[p]
+    ) && $stable(
+        lookup_req_in_port[p]
+    ) && $stable(
+        lookup_req_tag[p]
+    ))
+    else $error("port %0d: request changed while not ready", p);
+
+    // Queue bounds
+    a_queue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[p] <= ($clog2(9))'(QUEUE_DEPTH))
+    else $error("port %0d: queue count above depth", p);
+
+    a_queue_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_req_ready[p] |-> queue_count[p] != ($clog2(
+        9
+    ))'(QUEUE_DEPTH))
+    else $error("port %0d: ready with a full queue", p);
+
+    a_queue_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot[p] |-> queue_count[p] != '0)
+    else $error("port %0d: grant from an empty queue", p);
+
+    // Credits
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_q[p] <= ($clog2(CREDITS + 1))'(CREDITS))
+    else $error("port %0d: credits above reset value", p);
+
+    a_credit_return :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_credit_return[p] |-> credit_q[p] != ($clog2(
+        CREDITS + 1
+    ))'(CREDITS) || arb_grant_onehot[p])
+    else $error("port %0d: client returned a credit it did not hold", p);
+
+    a_credit_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot[p] |-> credit_q[p] != '0)
+    else $error("port %0d: grant without a credit", p);
+
+    a_weight_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n) cfg_port_weight[p] != '0)
+    else $error("port %0d: weight 0", p);
+
+    // Arbiter progress at equal weights and the default merge share
+    a_progress :
+    assert property (@(posedge clk) disable iff (!rst_n || !weights_equal || !share_default)
+      port_eligible[p] |-> ##[0:WAIT_BOUND] arb_grant_onehot[p])
+    else $error("port %0d: eligible for more than %0d cycles", p, WAIT_BOUND);
+  end
+
+  // ===========================================================================
+  // Slot checks
+  // ===========================================================================
+
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {fe_merge_grant, arb_grant_onehot}
+  ) && !(fe_slot_s1.valid && fe_slot_s1.token))
+  else $error("more than one slot granted in a cycle");
+
+  a_token_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |-> merge_fe_want)
+  else $error("merge token granted without a request");
+
+  a_token_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |=> fe_slot_s1.token && !fe_slot_s1.valid)
+  else $error("merge grant not followed by a token slot");
+
+  a_lookup_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot != '0 |=> fe_slot_s1.valid)
+  else $error("lookup grant not followed by a slot");
+
+  if (RPF) begin : g_pair
+    a_pair_second :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fe_slot_s1.valid && fe_slot_s1.src |=>
+        fe_slot_s1.valid && !fe_slot_s1.src && $stable(
+        fe_slot_s1.port
+    ) && $stable(
+        fe_slot_s1.vrf
+    ) && $stable(
+        fe_slot_s1.vrf_en
+    ) && $stable(
+        fe_slot_s1.tag
+    ) && $stable(
+        fe_slot_s1.in_port
+    ))
+    else $error("rpf2 pair split");
+
+    a_pair_first :
+    assert property (@(posedge clk) disable iff (!rst_n) fe_slot_s1.valid && !fe_slot_s1.src |-> $past(
+        fe_slot_s1.valid && fe_slot_s1.src
+    ))
+    else $error("destination lookup without its source lookup");
+
+    a_pair_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arb_grant_onehot != '0 |=> arb_grant_onehot == '0 && !fe_merge_grant)
+    else $error("grant inside an rpf2 pair");
+  end else begin : g_single
+    a_no_src :
+    assert property (@(posedge clk) disable iff (!rst_n) fe_slot_s1.valid |-> !fe_slot_s1.src)
+    else $error("source lookup in the lpm4 build");
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,309 @@
+// =============================================================================
+// chn_fe.sv : lookup port queues, credits and slot arbitration
+// =============================================================================
+
+module chn_fe
+  import chn_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 4,
+    parameter bit          RPF       = 1'b0,
+    parameter int unsigned NUM_VRF   = 16,
+    parameter int unsigned CREDITS   = DEFAULT_CREDITS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Configuration
+    input logic [  MAX_VRF-1:0]               cfg_vrf_enable,
+    // Weights of ports above NUM_PORTS are not used in the rpf2 build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [  SHARE_W-1:0]               cfg_merge_share,
+
+    // Lookup requests
+    input  logic [NUM_PORTS-1:0]                lookup_req_valid,
+    output logic [NUM_PORTS-1:0]                lookup_req_ready,
+    input  logic [NUM_PORTS-1:0][    VRF_W-1:0] lookup_req_vrf,
+    input  logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_addr,
+    // Source and ingress port are carried by the rpf2 build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_src,
+    input  logic [NUM_PORTS-1:0][IN_PORT_W-1:0] lookup_req_in_port,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [NUM_PORTS-1:0][    TAG_W-1:0] lookup_req_tag,
+    input  logic [NUM_PORTS-1:0]                lookup_credit_return,
+
+    // Merge tokens
+    input  logic merge_fe_want,
+    output logic fe_merge_grant,
+
+    // Pipeline and counters
+    output slot_t                 fe_slot_s1,
+    output logic  [MAX_PORTS-1:0] fe_regs_accept
+);
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned CREDIT_CNT_W = $clog2(CREDITS + 1);
+  localparam logic [MAX_VRF-1:0] VRF_PRESENT = MAX_VRF'((64'd1 << NUM_VRF) - 64'd1);
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]    src;
+    logic [IN_PORT_W-1:0] in_port;
+    logic [VRF_W-1:0]     vrf;
+    logic [ADDR_W-1:0]    addr;
+    logic [TAG_W-1:0]     tag;
+  } fe_req_t;
+
+  // The lpm4 queues hold only the lower fields, so the source address and
+  // ingress port of their heads read as zero.
+  localparam int unsigned ENTRY_W = $bits(fe_req_t);
+  localparam int unsigned DST_ENTRY_W = VRF_W + ADDR_W + TAG_W;
+  localparam int unsigned QUEUE_W = RPF ? ENTRY_W : DST_ENTRY_W;
+
+  // ===========================================================================
+  // Start after initialization
+  // ===========================================================================
+
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= init_done;
+    end
+  end
+
+  // ===========================================================================
+  // Port queues and credits
+  // ===========================================================================
+
+  logic    [NUM_PORTS-1:0]                   queue_push_ready;
+  logic    [NUM_PORTS-1:0]                   queue_pop_valid;
+  logic    [NUM_PORTS-1:0][     QUEUE_W-1:0] queue_pop_data;
+  // Queue fill is watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fe_req_t [NUM_PORTS-1:0]                   queue_head;
+  logic    [NUM_PORTS-1:0][CREDIT_CNT_W-1:0] credit_q;
+  logic    [NUM_PORTS-1:0]                   port_eligible;
+  logic    [NUM_PORTS-1:0]                   arb_grant_onehot;
+
+  assign lookup_req_ready = queue_push_ready & {NUM_PORTS{run_q}};
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [QUEUE_W-1:0] queue_in;
+
+    if (RPF) begin : g_rpf
+      assign queue_in = {
+        lookup_req_src[p], lookup_req_in_port[p], lookup_req_vrf[p], lookup_req_addr[p], lookup_req_tag[p]
+      };
+    end else begin : g_dst
+      assign queue_in = {lookup_req_vrf[p], lookup_req_addr[p], lookup_req_tag[p]};
+    end
+
+    chn_fifo #(
+        .WIDTH(QUEUE_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(lookup_req_valid[p] && run_q),
+        .push_ready(queue_push_ready[p]),
+        .push_data (queue_in),
+        .pop_valid (queue_pop_valid[p]),
+        .pop_ready (arb_grant_onehot[p]),
+        .pop_data  (queue_pop_data[p]),
+        .count     (queue_count[p])
+    );
+
+    assign queue_head[p] = fe_req_t'(queue_pop_data[p]);
+
+    // Result credits
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_q[p] <= CREDIT_CNT_W'(CREDITS);
+      end else if (arb_grant_onehot[p] && !lookup_credit_return[p]) begin
+        credit_q[p] <= credit_q[p] - 1'b1;
+      end else if (!arb_grant_onehot[p] && lookup_credit_return[p] && credit_q[p] != CREDIT_CNT_W'(CREDITS)) begin
+        credit_q[p] <= credit_q[p] + 1'b1;
+      end
+    end
+
+    assign port_eligible[p] = run_q && queue_pop_valid[p] && credit_q[p] != '0;
+  end
+
+  // ===========================================================================
+  // Merge slot reservation
+  // ===========================================================================
+
+  logic               pair_second_q;
+  logic               lookup_any;
+  logic               slot_boundary;
+  logic [SHARE_W-1:0] share_count_q;
+  logic               share_wrap;
+  logic               merge_earned_q;
+  logic               merge_grant;
+
+  assign lookup_any    = port_eligible != '0;
+  assign slot_boundary = run_q && !pair_second_q;
+  assign share_wrap    = share_count_q >= cfg_merge_share - 1'b1;
+
+  // An earned slot takes the next boundary, an idle boundary goes to the merge
+  // engine without one.
+  assign merge_grant    = slot_boundary && merge_fe_want && (merge_earned_q || !lookup_any);
+  assign fe_merge_grant = merge_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_count_q  <= '0;
+      merge_earned_q <= 1'b0;
+    end else begin
+      if (merge_fe_want && run_q) begin
+        share_count_q <= share_wrap ? '0 : share_count_q + 1'b1;
+      end
+      if (merge_fe_want && run_q && share_wrap) begin
+        merge_earned_q <= 1'b1;
+      end else if (merge_grant) begin
+        merge_earned_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lookup arbitration
+  // ===========================================================================
+
+  logic              arb_grant_valid;
+  logic [PORT_W-1:0] arb_grant_port;
+
+  chn_fe_arb #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_eligible(port_eligible),
+      .port_weight  (cfg_port_weight[NUM_PORTS-1:0]),
+      .decide_en    (slot_boundary && !merge_grant),
+      .grant_valid  (arb_grant_valid),
+      .grant_onehot (arb_grant_onehot),
+      .grant_port   (arb_grant_port)
+  );
+
+  // ===========================================================================
+  // Slot register
+  // ===========================================================================
+
+  fe_req_t              grant_req;
+  logic                 grant_vrf_en;
+  logic    [ADDR_W-1:0] pair_addr_q;
+  slot_t                slot_d;
+  slot_t                slot_data_q;
+  logic                 slot_valid_q;
+  logic                 slot_token_q;
+
+  always_comb begin
+    grant_req = queue_head[0];
+    for (int p = 1; p < NUM_PORTS; p++) begin
+      if (arb_grant_port == PORT_W'(p)) begin
+        grant_req = queue_head[p];
+      end
+    end
+  end
+
+  assign grant_vrf_en = cfg_vrf_enable[grant_req.vrf] && VRF_PRESENT[grant_req.vrf];
+
+  // Next slot: second half of a pair, merge token, or granted lookup
+  always_comb begin
+    slot_d = slot_data_q;
+    if (pair_second_q) begin
+      slot_d.valid = 1'b1;
+      slot_d.token = 1'b0;
+      slot_d.src   = 1'b0;
+      slot_d.addr  = pair_addr_q;
+    end else if (arb_grant_valid) begin
+      slot_d.valid   = 1'b1;
+      slot_d.token   = 1'b0;
+      slot_d.port    = arb_grant_port;
+      slot_d.src     = RPF;
+      slot_d.vrf     = grant_req.vrf;
+      slot_d.vrf_en  = grant_vrf_en;
+      slot_d.addr    = RPF ? grant_req.src : grant_req.addr;
+      slot_d.tag     = grant_req.tag;
+      slot_d.in_port = grant_req.in_port;
+    end else begin
+      slot_d.valid = 1'b0;
+      slot_d.token = merge_grant;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+      slot_token_q <= 1'b0;
+    end else begin
+      slot_valid_q <= slot_d.valid;
+      slot_token_q <= slot_d.token;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_second_q || arb_grant_valid) begin
+      slot_data_q <= slot_d;
+    end
+  end
+
+  always_comb begin
+    fe_slot_s1       = slot_data_q;
+    fe_slot_s1.valid = slot_valid_q;
+    fe_slot_s1.token = slot_token_q;
+  end
+
+  // ===========================================================================
+  // rpf2 pairing
+  // ===========================================================================
+
+  if (RPF) begin : g_pair
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pair_second_q <= 1'b0;
+      end else begin
+        pair_second_q <= arb_grant_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (arb_grant_valid) begin
+        pair_addr_q <= grant_req.addr;
+      end
+    end
+  end else begin : g_no_pair
+    assign pair_second_q = 1'b0;
+    assign pair_addr_q   = '0;
+  end
+
+  // ===========================================================================
+  // Accept events
+  // ===========================================================================
+
+  logic [NUM_PORTS-1:0] accept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= '0;
+    end else begin
+      accept_q <= arb_grant_onehot;
+    end
+  end
+
+  assign fe_regs_accept = MAX_PORTS'(accept_q);
+
+endmodule
