@@ -1,0 +1,3 @@
+rtl/regs/chn_regs_counter.sv
+rtl/regs/chn_regs_nhport.sv
+rtl/regs/chn_regs.sv
