@@ -1,0 +1,21 @@
+# Bounded proof of 40 cycles from reset, with every weight equal and the merge
+# share at its default or above. A port that becomes eligible within the bound
+# is granted within WAIT_BOUND (8) cycles.
+
+[options]
+mode bmc
+depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G NUM_PORTS=2 -G RPF=1 --top chn_fe_formal chn_pkg.sv chn_fifo.sv chn_fe_arb.sv chn_fe.sv chn_fe_formal.sv
+prep -top chn_fe_formal
+
+[files]
+rtl/pkg/chn_pkg.sv
+rtl/common/chn_fifo.sv
+rtl/fe/chn_fe_arb.sv
+rtl/fe/chn_fe.sv
+formal/fe/chn_fe_formal.sv
