@@ -15,7 +15,9 @@ module chn_fe
     input logic init_done,
 
     // Configuration
-    input logic [  MAX_VRF-1:0]               cfg_vrf_enable,
+    input logic [MAX_VRF-1:0] cfg_vrf_enable,
+
+    input logic [  MAX_VRF-1:0]               cfg_rpf_strict,
     // Weights of ports above NUM_PORTS are not used in the rpf2 build
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
@@ -230,15 +232,16 @@ module chn_fe
       slot_d.src   = 1'b0;
       slot_d.addr  = pair_addr_q;
     end else if (arb_grant_valid) begin
-      slot_d.valid   = 1'b1;
-      slot_d.token   = 1'b0;
-      slot_d.port    = arb_grant_port;
-      slot_d.src     = RPF;
-      slot_d.vrf     = grant_req.vrf;
-      slot_d.vrf_en  = grant_vrf_en;
-      slot_d.addr    = RPF ? grant_req.src : grant_req.addr;
-      slot_d.tag     = grant_req.tag;
-      slot_d.in_port = grant_req.in_port;
+      slot_d.valid      = 1'b1;
+      slot_d.token      = 1'b0;
+      slot_d.port       = arb_grant_port;
+      slot_d.src        = RPF;
+      slot_d.vrf        = grant_req.vrf;
+      slot_d.vrf_en     = grant_vrf_en;
+      slot_d.rpf_strict = cfg_rpf_strict[grant_req.vrf];
+      slot_d.addr       = RPF ? grant_req.src : grant_req.addr;
+      slot_d.tag        = grant_req.tag;
+      slot_d.in_port    = grant_req.in_port;
     end else begin
       slot_d.valid = 1'b0;
       slot_d.token = merge_grant;

@@ -9,10 +9,9 @@ module chn_resolve
     parameter bit          RPF       = 1'b0,
     parameter int unsigned NUM_VRF   = 16
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               init_done,
-    input  logic [MAX_VRF-1:0] cfg_rpf_strict,
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
 
     // Pipeline
     input level_t     level_in,
@@ -145,7 +144,7 @@ module chn_resolve
   assign stage_s22 = '{
           slot: slot_s22,
           result: result_s22,
-          strict: cfg_rpf_strict[slot_s22.vrf],
+          strict: slot_s22.rpf_strict,
           loose_pass: result_s22.valid && (result_s22.len != '0)
       };
 
@@ -293,7 +292,6 @@ module chn_resolve
       regs_nhport_req_write,
       regs_nhport_req_addr,
       regs_nhport_req_wdata,
-      cfg_rpf_strict,
       stage_s25.strict,
       stage_s25.loose_pass
     };

@@ -213,6 +213,7 @@ package chn_pkg;
     logic                 src;
     logic [VRF_W-1:0]     vrf;
     logic                 vrf_en;
+    logic                 rpf_strict;
     logic [ADDR_W-1:0]    addr;
     logic [TAG_W-1:0]     tag;
     logic [IN_PORT_W-1:0] in_port;

@@ -45,6 +45,7 @@ module tb_fe_harness
   logic                                 rst_n;
   logic                                 init_done;
   logic  [  MAX_VRF-1:0]                cfg_vrf_enable;
+  logic  [  MAX_VRF-1:0]                cfg_rpf_strict;
   logic  [MAX_PORTS-1:0][ WEIGHT_W-1:0] cfg_port_weight;
   logic  [  SHARE_W-1:0]                cfg_merge_share;
   logic  [NUM_PORTS-1:0]                lookup_req_valid;
@@ -70,6 +71,7 @@ module tb_fe_harness
       .rst_n               (rst_n),
       .init_done           (init_done),
       .cfg_vrf_enable      (cfg_vrf_enable),
+      .cfg_rpf_strict      (cfg_rpf_strict),
       .cfg_port_weight     (cfg_port_weight),
       .cfg_merge_share     (cfg_merge_share),
       .lookup_req_valid    (lookup_req_valid),
@@ -110,6 +112,7 @@ module tb_fe_harness
   request_t                    m_pair_req;
   int                          m_pair_port;
   bit                          m_pair_vrf_en;
+  bit                          m_pair_rpf_strict;
   int                          m_share_count;
   bit                          m_earned;
 
@@ -120,6 +123,7 @@ module tb_fe_harness
   bit                          e_src;
   request_t                    e_req;
   bit                          e_vrf_en;
+  bit                          e_rpf_strict;
   bit          [NUM_PORTS-1:0] e_accept;
 
   // Client state
@@ -199,6 +203,7 @@ module tb_fe_harness
     bit                       n_src;
     request_t                 n_req;
     bit                       n_vrf_en;
+    bit                       n_rpf_strict;
     bit       [NUM_PORTS-1:0] n_accept;
 
     // Registered outputs against the expectation
@@ -207,6 +212,7 @@ module tb_fe_harness
     end else if (e_valid) begin
       if (fe_slot_s1.port !== PORT_W'(e_port) || fe_slot_s1.src !== e_src || fe_slot_s1.vrf !== e_req.vrf ||
           fe_slot_s1.vrf_en !== e_vrf_en || fe_slot_s1.tag !== e_req.tag ||
+          fe_slot_s1.rpf_strict !== e_rpf_strict ||
           fe_slot_s1.addr !== (e_src ? e_req.src : e_req.addr) ||
           (RPF && fe_slot_s1.in_port !== e_req.in_port)) begin
         mismatch($sformatf(
@@ -282,6 +288,7 @@ module tb_fe_harness
     n_src    = 1'b0;
     n_req    = e_req;
     n_vrf_en = e_vrf_en;
+    n_rpf_strict = e_rpf_strict;
     n_accept = '0;
     if (m_pair) begin
       n_valid  = 1'b1;
@@ -289,6 +296,7 @@ module tb_fe_harness
       n_src    = 1'b0;
       n_req    = m_pair_req;
       n_vrf_en = m_pair_vrf_en;
+      n_rpf_strict = m_pair_rpf_strict;
     end else if (merge_grant) begin
       n_token = 1'b1;
     end else if (grant >= 0) begin
@@ -298,6 +306,7 @@ module tb_fe_harness
       n_src           = RPF;
       n_req           = head;
       n_vrf_en        = vrf_enabled(head.vrf);
+      n_rpf_strict        = cfg_rpf_strict[head.vrf];
       n_accept[grant] = 1'b1;
     end
 
@@ -341,6 +350,7 @@ module tb_fe_harness
         m_pair_req    = head;
         m_pair_port   = grant;
         m_pair_vrf_en = n_vrf_en;
+        m_pair_rpf_strict = n_rpf_strict;
       end
     end else begin
       m_pair = 1'b0;
@@ -373,6 +383,7 @@ module tb_fe_harness
     e_src    = n_src;
     e_req    = n_req;
     e_vrf_en = n_vrf_en;
+    e_rpf_strict = n_rpf_strict;
     e_accept = n_accept;
   endfunction
 
@@ -530,6 +541,7 @@ module tb_fe_harness
     rst_n           = 1'b0;
     init_done       = 1'b0;
     cfg_vrf_enable  = '1;
+    cfg_rpf_strict  = MAX_VRF'($urandom);
     cfg_merge_share = SHARE_W'(DEFAULT_MERGE_SHARE);
     set_weights(1);
     set_offer(0);
@@ -669,6 +681,7 @@ module tb_fe_harness
       want_rate       = $urandom_range(0, 1000);
       cfg_merge_share = SHARE_W'($urandom_range(2, 31));
       cfg_vrf_enable  = MAX_VRF'($urandom);
+      cfg_rpf_strict  = MAX_VRF'($urandom);
       run_cycles(500);
     end
     credit_jitter = 1'b0;

@@ -130,7 +130,6 @@ module tb_lookup_harness
       .clk                  (clk),
       .rst_n                (rst_n),
       .init_done            (resolve_init_done),
-      .cfg_rpf_strict       (cfg_rpf_strict),
       .level_in             (l3_level),
       .delta_hit            (delta_hit),
       .merge_def_req        (merge_ram_req[RAM_DEF]),
@@ -291,6 +290,7 @@ module tb_lookup_harness
     slot.src     = src;
     slot.vrf     = VRF_W'(vrf);
     slot.vrf_en  = vrf_en;
+    slot.rpf_strict = cfg_rpf_strict[vrf];
     slot.addr    = addr;
     slot.tag     = TAG_W'(tag);
     slot.in_port = IN_PORT_W'(in_port);
