@@ -675,8 +675,8 @@ and ``cmd_tready`` are low and ``sts_tvalid`` and ``lookup_rsp_valid`` are low.
 After reset the block initializes its tables: every VRF's table is empty, every
 default route is unset, every next-hop-to-port entry is invalid and every pool is
 free. STATUS[0] rises when initialization has finished, after at most 40,000
-cycles in the full build and 3,000 in the reduced one, and the lookup and command
-ports become ready in the same cycle.
+cycles in the full build and 20,000 in the reduced one. The lookup and command
+ports become ready within two cycles of it.
 
 A reset in mid-traffic drops every lookup, command and status in flight, returns
 every port's credits to ``CREDITS``, restores every register to its reset value

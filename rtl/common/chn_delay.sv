@@ -30,6 +30,10 @@ module chn_delay #(
         end
       end
     end else begin : g_plain
+      logic unused_reset;
+
+      assign unused_reset = rst_n;
+
       always_ff @(posedge clk) begin
         stage_q[0] <= in_data;
         for (int unsigned index = 1; index < CYCLES; index++) begin
