@@ -1,0 +1,161 @@
+// =============================================================================
+// chn_delta_offer.sv : hand-off of pending entries to the merge engine
+// =============================================================================
+
+module chn_delta_offer
+  import chn_pkg::*;
+  import chn_delta_pkg::*;
+#(
+    parameter int unsigned NUM_VRF = 16
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [DELTA_ENTRIES-1:0] entry_eligible,
+    input  logic         [DELTA_ENTRIES-1:0] entry_disturb,
+    input  logic                             hold_load,
+    input  delta_route_t [DELTA_ENTRIES-1:0] entry_route,
+    output logic                             delta_merge_valid,
+    output logic         [  DELTA_IDX_W-1:0] delta_merge_idx,
+    output delta_route_t                     delta_merge_route,
+    input  logic                             merge_delta_take
+);
+
+
+  // ===========================================================================
+  // VRF round robin
+  // ===========================================================================
+
+  logic [DELTA_ENTRIES-1:0]                    eligible_s1;
+  logic [      MAX_VRF-1:0][DELTA_ENTRIES-1:0] entry_in_vrf;
+  logic [      MAX_VRF-1:0]                    vrf_ready_s1;
+  logic [        VRF_W-1:0]                    last_vrf_q;
+  logic [        VRF_W-1:0]                    pick_vrf;
+  logic                                        pick_valid;
+  logic [        VRF_W-1:0]                    pick_vrf_s2;
+  logic                                        pick_valid_s2;
+
+  // Rows of absent VRFs stay empty
+  always_comb begin
+    entry_in_vrf = '0;
+    vrf_ready_s1 = '0;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+        entry_in_vrf[vrf][entry] = (entry_route[entry].vrf == VRF_W'(vrf));
+      end
+      vrf_ready_s1[vrf] = |(eligible_s1 & entry_in_vrf[vrf]);
+    end
+  end
+
+  // First ready VRF after the last one served
+  always_comb begin
+    vrf_pick_t choice;
+    choice     = pick_after(vrf_ready_s1, last_vrf_q);
+    pick_vrf   = choice.vrf;
+    pick_valid = choice.valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eligible_s1   <= '0;
+      pick_valid_s2 <= 1'b0;
+      pick_vrf_s2   <= '0;
+    end else begin
+      eligible_s1   <= entry_eligible;
+      pick_valid_s2 <= pick_valid;
+      pick_vrf_s2   <= pick_vrf;
+    end
+  end
+
+  // ===========================================================================
+  // Entry search inside the picked VRF
+  // ===========================================================================
+
+  // Entries after the last one offered in the VRF come first, so churn on low indices cannot starve the others
+  logic [DELTA_ENTRIES-1:0]                  search_bits;
+  logic [DELTA_ENTRIES-1:0]                  after_last;
+  logic [      MAX_VRF-1:0][DELTA_IDX_W-1:0] last_idx_q;
+  logic                                      after_any_s4;
+  logic [  DELTA_IDX_W-1:0]                  after_idx_s4;
+  logic                                      found_any_s4;
+  logic [  DELTA_IDX_W-1:0]                  found_idx_s4;
+  logic                                      wrap_any_s4;
+  logic [  DELTA_IDX_W-1:0]                  wrap_idx_s4;
+  logic                                      pick_valid_s3;
+  logic                                      pick_valid_s4;
+
+  always_comb begin
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      after_last[entry] = DELTA_IDX_W'(entry) > last_idx_q[pick_vrf_s2];
+    end
+    search_bits = eligible_s1 & entry_in_vrf[pick_vrf_s2];
+  end
+
+  chn_delta_find #(
+      .WIDTH(DELTA_ENTRIES)
+  ) u_find_after (
+      .clk         (clk),
+      .find_bits   (search_bits & after_last),
+      .found_any_s2(after_any_s4),
+      .found_idx_s2(after_idx_s4)
+  );
+
+  chn_delta_find #(
+      .WIDTH(DELTA_ENTRIES)
+  ) u_find_wrap (
+      .clk         (clk),
+      .find_bits   (search_bits),
+      .found_any_s2(wrap_any_s4),
+      .found_idx_s2(wrap_idx_s4)
+  );
+
+  assign found_any_s4 = wrap_any_s4;
+  assign found_idx_s4 = after_any_s4 ? after_idx_s4 : wrap_idx_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_s3 <= 1'b0;
+      pick_valid_s4 <= 1'b0;
+    end else begin
+      pick_valid_s3 <= pick_valid_s2;
+      pick_valid_s4 <= pick_valid_s3;
+    end
+  end
+
+  // ===========================================================================
+  // Offer register
+  // ===========================================================================
+
+  logic load;
+  logic drop;
+
+  // The candidate is some cycles old, so it is checked again against the current state. No offer
+  // starts in a lock or write cycle, which keeps the write decode off the load path.
+  assign load = !delta_merge_valid && !hold_load && pick_valid_s4 && found_any_s4 && entry_eligible[found_idx_s4];
+  assign drop = delta_merge_valid && (merge_delta_take || entry_disturb[delta_merge_idx] ||
+      !entry_eligible[delta_merge_idx]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_merge_valid <= 1'b0;
+      delta_merge_idx   <= '0;
+      last_vrf_q        <= '0;
+      last_idx_q        <= '0;
+    end else begin
+      if (load) begin
+        delta_merge_valid                         <= 1'b1;
+        delta_merge_idx                           <= found_idx_s4;
+        last_vrf_q                                <= entry_route[found_idx_s4].vrf;
+        last_idx_q[entry_route[found_idx_s4].vrf] <= found_idx_s4;
+      end else if (drop) begin
+        delta_merge_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      delta_merge_route <= entry_route[found_idx_s4];
+    end
+  end
+
+endmodule
