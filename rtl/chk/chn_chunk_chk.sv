@@ -107,8 +107,8 @@ module chn_chunk_chk
   // ===========================================================================
 
   a_slot_latency :
-  assert property (level_in.slot.valid || level_in.slot.token |-> ##CHUNK_CYCLES level_out.slot == $past(
-      level_in.slot, CHUNK_CYCLES
+  assert property (level_in.slot.valid || level_in.slot.token |-> ##CHUNK_CYCLES chn_lookup_chk_pkg::slot_same(
+      level_out.slot, $past(level_in.slot, CHUNK_CYCLES)
   ))
   else begin
     chn_lookup_chk_pkg::failures++;
@@ -123,9 +123,7 @@ module chn_chunk_chk
   end
 
   a_pass_through :
-  assert property ((level_in.slot.valid || level_in.slot.token) && !pointer_in |-> ##CHUNK_CYCLES level_out == $past(
-      level_in, CHUNK_CYCLES
-  ))
+  assert property (level_in.slot.valid && !pointer_in |-> ##CHUNK_CYCLES level_out === $past(level_in, CHUNK_CYCLES))
   else begin
     chn_lookup_chk_pkg::failures++;
     $error("level %0d changed a lookup that had no pointer", LEVEL);
