@@ -1,0 +1,102 @@
+# =============================================================================
+# test_chn_model.py : self-checks of the reference model
+# =============================================================================
+
+from chn_model import (
+    OP_ADD,
+    OP_DELETE,
+    OP_MODIFY,
+    Command,
+    NextHopPortTable,
+    RouteTable,
+    Status,
+    charge,
+    is_malformed,
+    rpf_verdict,
+)
+
+
+def route(opcode, length, prefix, nh=0, vrf=0):
+    return Command(opcode=opcode, vrf=vrf, length=length, prefix=prefix, nh=nh)
+
+
+def test_commit_rule():
+    table = RouteTable()
+    table.commit(100, route(OP_ADD, 8, 0x0A000000, 5))
+    assert table.lookup(0, 0x0A010203, 100) == (False, 0, 0)
+    assert table.lookup(0, 0x0A010203, 101) == (True, 5, 8)
+
+
+def test_longest_prefix_and_default():
+    table = RouteTable()
+    table.commit(1, route(OP_ADD, 0, 0, 1))
+    table.commit(2, route(OP_ADD, 16, 0x0A010000, 2))
+    table.commit(3, route(OP_ADD, 24, 0x0A010200, 3))
+    assert table.lookup(0, 0x0A010203) == (True, 3, 24)
+    assert table.lookup(0, 0x0A01FF00) == (True, 2, 16)
+    assert table.lookup(0, 0xC0000000) == (True, 1, 0)
+    assert table.lookup(1, 0x0A010203) == (False, 0, 0)
+
+
+def test_modify_and_delete():
+    table = RouteTable()
+    table.commit(1, route(OP_ADD, 16, 0x0A010000, 2))
+    table.commit(5, route(OP_MODIFY, 16, 0x0A010000, 7))
+    table.commit(9, route(OP_DELETE, 16, 0x0A010000))
+    assert table.lookup(0, 0x0A010000, 5) == (True, 2, 16)
+    assert table.lookup(0, 0x0A010000, 6) == (True, 7, 16)
+    assert table.lookup(0, 0x0A010000, 10) == (False, 0, 0)
+
+
+def test_fallback():
+    table = RouteTable()
+    table.commit(1, route(OP_ADD, 0, 0, 1))
+    table.commit(2, route(OP_ADD, 8, 0x0A000000, 2))
+    table.commit(3, route(OP_ADD, 24, 0x0A010200, 3))
+    assert table.fallback(0, 0x0A010200, 24) == (1, 8, 2)
+    assert table.fallback(0, 0x0A000000, 8) == (1, 0, 1)
+    assert table.fallback(0, 0, 0) == (0, 0, 0)
+
+
+def test_malformed():
+    good = route(OP_ADD, 24, 0x0A010200, 3)
+    assert not is_malformed(good, 0x3, 2)
+    assert is_malformed(route(4, 24, 0x0A010200), 0x3, 2)
+    assert is_malformed(route(OP_ADD, 33, 0x0A010200), 0x3, 2)
+    assert not is_malformed(route(OP_ADD, 23, 0x0A010200), 0x3, 2)
+    assert is_malformed(route(OP_ADD, 22, 0x0A010200), 0x3, 2)
+    assert is_malformed(route(OP_ADD, 24, 0x0A010200, vrf=2), 0x3, 2)
+    assert is_malformed(route(OP_ADD, 24, 0x0A010200, vrf=1), 0x1, 2)
+    bad_fallback = Command(OP_DELETE, 0, 24, 0x0A010200, fb_valid=1, fb_len=24)
+    assert is_malformed(bad_fallback, 0x3, 2)
+    default_delete = Command(OP_DELETE, 0, 0, 0, fb_valid=1, fb_len=0)
+    assert is_malformed(default_delete, 0x3, 2)
+
+
+def test_encoding():
+    command = Command(OP_DELETE, 1, 20, 0x0A010000, nh=0, seq=0xBEEF, fb_valid=1, fb_len=12, fb_nh=0x2ABC)
+    word = command.encode()
+    assert word & 0xF == 3 and (word >> 4) & 0xF == 1 and (word >> 8) & 0x3F == 20
+    assert (word >> 16) & 0xFFFF == 0xBEEF and (word >> 32) & 0xFFFFFFFF == 0x0A010000
+    assert (word >> 87) & 1 == 1 and (word >> 80) & 0x3F == 12 and (word >> 88) & 0x3FFF == 0x2ABC
+    assert Command.decode(word) == command
+    assert Status.decode(0x0002_1234) == Status(0x1234, 2, 0)
+
+
+def test_charges():
+    assert charge(0) == (0, 0, 0, 0, 0)
+    assert charge(1) == (512, 0, 0, 0, 0)
+    assert charge(9) == (2, 0, 0, 0, 0)
+    assert charge(16) == (8, 0, 0, 0, 0)
+    assert charge(24) == (8, 4, 32, 0, 0)
+    assert charge(32) == (8, 4, 32, 4, 32)
+
+
+def test_rpf():
+    ports = NextHopPortTable()
+    ports.write(10, 7, 1, 3)
+    assert rpf_verdict(False, True, 8, 7, 0, ports, 5)
+    assert not rpf_verdict(False, True, 0, 7, 0, ports, 5)
+    assert not rpf_verdict(True, True, 8, 7, 3, ports, 10)
+    assert rpf_verdict(True, True, 8, 7, 3, ports, 11)
+    assert not rpf_verdict(True, True, 8, 7, 2, ports, 11)
