@@ -1,0 +1,165 @@
+// =============================================================================
+// chn_merge_chk.sv : merge engine protocol and commit assertions
+// =============================================================================
+
+module chn_merge_chk
+  import chn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic                   delta_merge_valid,
+    input logic [DELTA_IDX_W-1:0] delta_merge_idx,
+    input logic                   merge_delta_take,
+    input logic                   merge_delta_retire,
+    input logic [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    input logic                   merge_regs_done,
+    input logic                   seq_busy,
+
+    input logic                    merge_fe_want,
+    input ram_req_t [NUM_RAMS-1:0] merge_ram_req,
+    input logic     [NUM_RAMS-1:0] ram_merge_pop,
+    input logic     [NUM_RAMS-1:0] ramq_push_valid,
+    input ram_req_t [NUM_RAMS-1:0] ramq_push_req,
+    input logic     [NUM_RAMS-1:0] ramq_push_ready,
+    input logic                    seq_commit_push,
+    input logic                    ramq_barrier,
+    input logic                    cover_busy,
+    input logic                    cover_ramq_push_valid,
+    input logic     [NUM_RAMS-1:0] seq_ramq_push_valid,
+    input ram_e                    cover_ram,
+    input logic                    cover_push_valid,
+    input logic                    cover_push_ready,
+
+    input logic       merge_alloc_req_valid,
+    input logic       alloc_merge_req_ready,
+    input alloc_req_t merge_alloc_req,
+    input logic       alloc_merge_rsp_valid,
+    input logic       merge_alloc_free_valid,
+    input logic       alloc_merge_free_ready,
+    input free_req_t  merge_alloc_free
+);
+
+  // Assertions are disabled by the unit's asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ===========================================================================
+  // Model state
+  // ===========================================================================
+
+  logic                        entry_open_q;
+  logic [DELTA_IDX_W-1:0]      entry_idx_q;
+  logic                        alloc_open_q;
+  logic [   NUM_RAMS-1:0][3:0] writes_queued_q;
+  logic [   NUM_RAMS-1:0]      writes_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_open_q <= 1'b0;
+      entry_idx_q  <= '0;
+      alloc_open_q <= 1'b0;
+    end else begin
+      if (merge_delta_take) begin
+        entry_open_q <= 1'b1;
+        entry_idx_q  <= delta_merge_idx;
+      end else if (merge_delta_retire) begin
+        entry_open_q <= 1'b0;
+      end
+      if (merge_alloc_req_valid && alloc_merge_req_ready && !alloc_merge_rsp_valid) begin
+        alloc_open_q <= 1'b1;
+      end else if (alloc_merge_rsp_valid) begin
+        alloc_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Writes waiting in each queue, counted from pushes and pops
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_count
+    logic write_push;
+    logic write_pop;
+    assign write_push      = ramq_push_valid[r] && ramq_push_req[r].write;
+    assign write_pop       = ram_merge_pop[r] && merge_ram_req[r].write;
+    assign writes_clear[r] = (writes_queued_q[r] == '0) || (cover_busy && (cover_ram == ram_e'(r)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writes_queued_q[r] <= '0;
+      end else if (write_push != write_pop) begin
+        writes_queued_q[r] <= write_push ? writes_queued_q[r] + 1'b1 : writes_queued_q[r] - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Delta hand-off
+  // ===========================================================================
+
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_take |-> delta_merge_valid && init_done && !seq_busy && !entry_open_q);
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_retire |-> entry_open_q && (merge_delta_retire_idx == entry_idx_q));
+
+  a_done_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_regs_done == merge_delta_retire);
+
+  // ===========================================================================
+  // Request queues and commits
+  // ===========================================================================
+
+  a_commit_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_commit_push |-> ramq_barrier && (&writes_clear));
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (ramq_push_valid & ~ramq_push_ready) == '0);
+
+  a_cover_push_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) cover_ramq_push_valid |-> !seq_ramq_push_valid[cover_ram]);
+
+  a_cover_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cover_push_valid |-> cover_push_ready);
+
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram
+    a_want_with_request :
+    assert property (@(posedge clk) disable iff (!rst_n) merge_ram_req[r].valid |-> merge_fe_want);
+
+    a_head_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      merge_ram_req[r].valid && !ram_merge_pop[r] |=> merge_ram_req[r].valid && $stable(
+        merge_ram_req[r]
+    ));
+  end
+
+  // ===========================================================================
+  // Allocator handshakes
+  // ===========================================================================
+
+  a_alloc_rsp_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_merge_rsp_valid |-> alloc_open_q || (merge_alloc_req_valid && alloc_merge_req_ready));
+
+  a_alloc_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_alloc_req_valid |-> !alloc_open_q);
+
+  a_alloc_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
+      merge_alloc_req
+  ));
+
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_alloc_free_valid && !alloc_merge_free_ready |=> merge_alloc_free_valid && $stable(
+      merge_alloc_free
+  ));
+
+  a_no_free_of_word0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_alloc_free_valid && (merge_alloc_free.pool == POOL_LF1) |-> merge_alloc_free.addr != '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

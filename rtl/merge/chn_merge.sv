@@ -1,0 +1,242 @@
+// =============================================================================
+// chn_merge.sv : merge engine folding delta entries into the trie
+// =============================================================================
+
+module chn_merge
+  import chn_pkg::*;
+  import chn_merge_pkg::*;
+#(
+    // Pool sizes are fixed by the allocator, the engine only carries addresses
+    // verilator lint_off UNUSEDPARAM
+    parameter int unsigned NUM_VRF   = 16,
+    parameter int unsigned LF1_WORDS = 16384,
+    parameter int unsigned C2_WORDS  = 16384,
+    parameter int unsigned LF2_WORDS = 32768,
+    parameter int unsigned C3_WORDS  = 16384,
+    parameter int unsigned LF3_WORDS = 16384
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Merge tokens, consumed where the pipeline pops the queues
+    output logic merge_fe_want,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic fe_merge_grant,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Delta buffer hand-off
+    input  logic                           delta_merge_valid,
+    input  logic         [DELTA_IDX_W-1:0] delta_merge_idx,
+    input  delta_route_t                   delta_merge_route,
+    output logic                           merge_delta_take,
+    output logic                           merge_delta_retire,
+    output logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+
+    // Trie RAM request queues
+    output ram_req_t [NUM_RAMS-1:0] merge_ram_req,
+    input  logic     [NUM_RAMS-1:0] ram_merge_pop,
+    input  ram_rsp_t [NUM_RAMS-1:0] ram_merge_rsp,
+
+    // Allocator
+    output logic                         merge_alloc_req_valid,
+    input  logic                         alloc_merge_req_ready,
+    output alloc_req_t                   merge_alloc_req,
+    input  logic                         alloc_merge_rsp_valid,
+    input  logic       [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    output logic                         merge_alloc_free_valid,
+    input  logic                         alloc_merge_free_ready,
+    output free_req_t                    merge_alloc_free,
+
+    output logic merge_regs_done
+);
+
+  localparam int unsigned REQ_W = $bits(ram_req_t) - 1;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  logic          [       NUM_RAMS-1:0]                    seq_ramq_push_valid;
+  ram_req_t      [       NUM_RAMS-1:0]                    seq_ramq_push_req;
+  logic          [       NUM_RAMS-1:0]                    ramq_push_valid;
+  // Watched by the checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [       NUM_RAMS-1:0]                    ramq_push_ready;
+  logic                                                   seq_commit_push;
+  logic                                                   seq_busy;
+  // verilator lint_on UNUSEDSIGNAL
+  ram_req_t      [       NUM_RAMS-1:0]                    ramq_push_req;
+  logic          [       NUM_RAMS-1:0][QUEUE_COUNT_W-1:0] ramq_count;
+  logic          [       NUM_RAMS-1:0]                    ramq_empty;
+  logic                                                   ramq_barrier;
+  logic                                                   ramq_idle;
+
+  logic                                                   seq_build_load_valid;
+  logic          [     BUF_ADDR_W-1:0]                    seq_build_load_addr;
+  logic          [    LEAF_WORD_W-1:0]                    seq_build_load_data;
+  logic                                                   seq_build_start;
+  build_cfg_t                                             seq_build_cfg;
+  logic          [CHUNK_POSITIONS-1:0]                    seq_build_heads_old;
+  logic                                                   build_seq_done;
+  build_result_t                                          build_seq_result;
+  logic          [CHUNK_POSITIONS-1:0]                    build_seq_heads_new;
+  logic          [   COUNT_GROUPS-1:0][  POS_COUNT_W-1:0] build_seq_count_before;
+  logic          [   SPARSE_HEADS-1:0][       HEAD_W-1:0] build_seq_sparse_head;
+  logic                                                   seq_build_read_valid;
+  logic          [     BUF_ADDR_W-1:0]                    seq_build_read_addr;
+  logic                                                   build_seq_read_valid;
+  logic          [    LEAF_WORD_W-1:0]                    build_seq_read_data;
+  logic                                                   build_cover_push_valid;
+  logic          [    POOL_ADDR_W-1:0]                    build_cover_push_ptr;
+
+  logic                                                   seq_cover_delete;
+  logic          [          LEN_W-1:0]                    seq_cover_len;
+  logic          [           NH_W-1:0]                    seq_cover_nh;
+  route_t                                                 seq_cover_fallback;
+  ram_e                                                   seq_cover_ram;
+  logic                                                   cover_ramq_push_valid;
+  ram_req_t                                               cover_ramq_push_req;
+  logic                                                   cover_seq_busy;
+  logic                                                   cover_seq_room;
+
+  // ===========================================================================
+  // Sequencer, builder and cover engine
+  // ===========================================================================
+
+  chn_merge_seq u_seq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .delta_merge_valid     (delta_merge_valid),
+      .delta_merge_idx       (delta_merge_idx),
+      .delta_merge_route     (delta_merge_route),
+      .merge_delta_take      (merge_delta_take),
+      .merge_delta_retire    (merge_delta_retire),
+      .merge_delta_retire_idx(merge_delta_retire_idx),
+      .seq_ramq_push_valid   (seq_ramq_push_valid),
+      .seq_ramq_push_req     (seq_ramq_push_req),
+      .ramq_seq_count        (ramq_count),
+      .ram_merge_rsp         (ram_merge_rsp),
+      .ramq_seq_barrier      (ramq_barrier),
+      .ramq_seq_idle         (ramq_idle),
+      .seq_commit_push       (seq_commit_push),
+      .merge_alloc_req_valid (merge_alloc_req_valid),
+      .alloc_merge_req_ready (alloc_merge_req_ready),
+      .merge_alloc_req       (merge_alloc_req),
+      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
+      .merge_alloc_free_valid(merge_alloc_free_valid),
+      .alloc_merge_free_ready(alloc_merge_free_ready),
+      .merge_alloc_free      (merge_alloc_free),
+      .seq_build_load_valid  (seq_build_load_valid),
+      .seq_build_load_addr   (seq_build_load_addr),
+      .seq_build_load_data   (seq_build_load_data),
+      .seq_build_start       (seq_build_start),
+      .seq_build_cfg         (seq_build_cfg),
+      .seq_build_heads_old   (seq_build_heads_old),
+      .build_seq_done        (build_seq_done),
+      .build_seq_result      (build_seq_result),
+      .build_seq_heads_new   (build_seq_heads_new),
+      .build_seq_count_before(build_seq_count_before),
+      .build_seq_sparse_head (build_seq_sparse_head),
+      .seq_build_read_valid  (seq_build_read_valid),
+      .seq_build_read_addr   (seq_build_read_addr),
+      .build_seq_read_valid  (build_seq_read_valid),
+      .build_seq_read_data   (build_seq_read_data),
+      .seq_cover_delete      (seq_cover_delete),
+      .seq_cover_len         (seq_cover_len),
+      .seq_cover_nh          (seq_cover_nh),
+      .seq_cover_fallback    (seq_cover_fallback),
+      .seq_cover_ram         (seq_cover_ram),
+      .cover_seq_room        (cover_seq_room),
+      .seq_busy              (seq_busy),
+      .merge_regs_done       (merge_regs_done)
+  );
+
+  chn_merge_build u_build (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_build_load_valid  (seq_build_load_valid),
+      .seq_build_load_addr   (seq_build_load_addr),
+      .seq_build_load_data   (seq_build_load_data),
+      .seq_build_start       (seq_build_start),
+      .seq_build_cfg         (seq_build_cfg),
+      .seq_build_heads_old   (seq_build_heads_old),
+      .build_seq_done        (build_seq_done),
+      .build_seq_result      (build_seq_result),
+      .build_seq_heads_new   (build_seq_heads_new),
+      .build_seq_count_before(build_seq_count_before),
+      .build_seq_sparse_head (build_seq_sparse_head),
+      .seq_build_read_valid  (seq_build_read_valid),
+      .seq_build_read_addr   (seq_build_read_addr),
+      .build_seq_read_valid  (build_seq_read_valid),
+      .build_seq_read_data   (build_seq_read_data),
+      .build_cover_push_valid(build_cover_push_valid),
+      .build_cover_push_ptr  (build_cover_push_ptr)
+  );
+
+  chn_merge_cover u_cover (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_cover_delete      (seq_cover_delete),
+      .seq_cover_len         (seq_cover_len),
+      .seq_cover_nh          (seq_cover_nh),
+      .seq_cover_fallback    (seq_cover_fallback),
+      .build_cover_push_valid(build_cover_push_valid),
+      .build_cover_push_ptr  (build_cover_push_ptr),
+      .cover_ramq_push_valid (cover_ramq_push_valid),
+      .cover_ramq_push_req   (cover_ramq_push_req),
+      .ramq_cover_count      ((seq_cover_ram == RAM_COV2) ? ramq_count[RAM_COV2] : ramq_count[RAM_COV3]),
+      .ram_cover_rsp         ((seq_cover_ram == RAM_COV2) ? ram_merge_rsp[RAM_COV2] : ram_merge_rsp[RAM_COV3]),
+      .cover_seq_busy        (cover_seq_busy),
+      .cover_seq_room        (cover_seq_room)
+  );
+
+  // ===========================================================================
+  // Per-RAM request queues
+  // ===========================================================================
+
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ramq
+    logic             head_valid;
+    logic [REQ_W-1:0] head_data;
+    logic             cover_select;
+
+    // Cover updates and sequencer pushes never target one RAM together
+    assign cover_select       = cover_ramq_push_valid && (seq_cover_ram == ram_e'(r));
+    assign ramq_push_valid[r] = seq_ramq_push_valid[r] || cover_select;
+    assign ramq_push_req[r]   = cover_select ? cover_ramq_push_req : seq_ramq_push_req[r];
+
+    chn_fifo #(
+        .WIDTH(REQ_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(ramq_push_valid[r]),
+        .push_ready(ramq_push_ready[r]),
+        .push_data (ramq_push_req[r][REQ_W-1:0]),
+        .pop_valid (head_valid),
+        .pop_ready (ram_merge_pop[r]),
+        .pop_data  (head_data),
+        .count     (ramq_count[r])
+    );
+
+    assign ramq_empty[r]    = !head_valid;
+    assign merge_ram_req[r] = {head_valid, head_data};
+  end
+
+  assign merge_fe_want = !(&ramq_empty);
+
+  // Commits wait for every queue except the one the cover engine is filling
+  always_comb begin
+    logic [NUM_RAMS-1:0] cover_mask;
+    cover_mask                = '0;
+    cover_mask[seq_cover_ram] = cover_seq_busy;
+    ramq_barrier              = &(ramq_empty | cover_mask);
+  end
+
+  assign ramq_idle = (&ramq_empty) && !cover_seq_busy;
+
+endmodule

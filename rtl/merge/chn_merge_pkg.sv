@@ -1,0 +1,100 @@
+// =============================================================================
+// chn_merge_pkg.sv : merge engine internal types
+// =============================================================================
+
+package chn_merge_pkg;
+
+  import chn_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned CHUNK_POSITIONS = 256;
+  localparam int unsigned GROUP_POSITIONS = 64;
+  localparam int unsigned BUF_WORDS = CHUNK_POSITIONS / LEAVES_PER_WORD;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_WORDS);
+  localparam int unsigned POS_COUNT_W = $clog2(CHUNK_POSITIONS + 1);
+  localparam int unsigned COUNT_GROUPS = CHUNK_POSITIONS / CODEWORD_W;
+  localparam int unsigned DENSE_WORDS = 4;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned COVER_FIFO_DEPTH = 128;
+  localparam int unsigned FREE_SLOTS = 8;
+
+  // Trie levels, level 0 being the default route register
+  localparam logic [1:0] LEVEL_DEF = 2'd0;
+  localparam logic [1:0] LEVEL_1 = 2'd1;
+  localparam logic [1:0] LEVEL_2 = 2'd2;
+  localparam logic [1:0] LEVEL_3 = 2'd3;
+
+  localparam int unsigned CLASS_DENSE = 2;
+  localparam int unsigned CLASS_SPARSE = 0;
+
+  // ===========================================================================
+  // Builder interface
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    BUILD_WALK   = 2'd0,
+    BUILD_ADD    = 2'd1,
+    BUILD_DELETE = 2'd2,
+    BUILD_SET    = 2'd3
+  } build_op_e;
+
+  typedef struct packed {
+    build_op_e         op;
+    logic              empty_node;
+    logic [HEAD_W-1:0] last_position;
+    logic [HEAD_W-1:0] range_low;
+    logic [HEAD_W-1:0] range_high;
+    logic [LEN_W-1:0]  level_top;
+    logic [LEN_W-1:0]  route_len;
+    leaf_t             new_leaf;
+  } build_cfg_t;
+
+  typedef struct packed {
+    logic                   changed;
+    logic                   occupied;
+    logic [POS_COUNT_W-1:0] count;
+  } build_result_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic leaf_t route_leaf(input route_t route);
+    leaf_t leaf;
+    leaf      = '0;
+    leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
+    leaf.data = route.valid ? PTR_W'({route.len, route.nh}) : '0;
+    return leaf;
+  endfunction
+
+  function automatic route_t leaf_route(input leaf_t leaf);
+    route_t route;
+    route.valid = leaf.kind == LEAF_ROUTE;
+    route.len   = route.valid ? leaf.data[NH_W+:LEN_W] : '0;
+    route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
+    return route;
+  endfunction
+
+  // Size class of a segment holding count leaves
+  function automatic logic [CLASS_W-1:0] segment_class(input logic [POS_COUNT_W-1:0] count);
+    logic [POS_COUNT_W-1:0] words_minus_one;
+    logic [    CLASS_W-1:0] size_class;
+    words_minus_one = ((count + POS_COUNT_W'(3)) >> 2) - POS_COUNT_W'(1);
+    size_class      = '0;
+    for (int unsigned bit_index = 0; bit_index < POS_COUNT_W; bit_index++) begin
+      if (words_minus_one[bit_index]) begin
+        size_class = CLASS_W'(bit_index + 1);
+      end
+    end
+    return size_class;
+  endfunction
+
+  function automatic logic [POS_COUNT_W-1:0] segment_words(input logic [POS_COUNT_W-1:0] count);
+    return (count + POS_COUNT_W'(3)) >> 2;
+  endfunction
+
+endpackage

@@ -1,0 +1,8 @@
+rtl/merge/chn_merge_pkg.sv
+rtl/merge/chn_merge_entry.sv
+rtl/merge/chn_merge_decode.sv
+rtl/merge/chn_merge_format.sv
+rtl/merge/chn_merge_build.sv
+rtl/merge/chn_merge_cover.sv
+rtl/merge/chn_merge_seq.sv
+rtl/merge/chn_merge.sv
