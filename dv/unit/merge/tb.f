@@ -1,0 +1,8 @@
+rtl/pkg/chn_pkg.sv
+rtl/common/chn_fifo.sv
+rtl/common/chn_ram_sp.sv
+dv/models/fakeram7_2048x39.sv
+-f rtl/merge/files.f
+-f rtl/chk/merge_chk.f
++incdir+dv/unit/merge
+dv/unit/merge/tb_merge.sv
