@@ -203,7 +203,7 @@ The top-level parameters are listed below with the values of the two sizes.
 
 A request enters an 8-deep queue of its port when it transfers. It is
 *accepted* in the cycle in which the arbiter issues it from the queue into the
-pipeline. Its result is on the port's result signals, with
+pipeline, at the earliest in the cycle after its transfer. Its result is on the port's result signals, with
 ``lookup_rsp_valid`` high, exactly L = 26 cycles after the accept cycle, in
 both builds. Results on a port therefore return in request order, all at the
 same latency. The result interface has no backpressure.
@@ -246,7 +246,7 @@ waits and the per-port order.
 An rpf2 request carries a destination and a source. It costs two slots, issued
 in consecutive cycles: the source lookup in the accept cycle a and the
 destination lookup in cycle a+1. Each is resolved by the rule of section 4.2 as
-of its own cycle. One result is returned per request in cycle a+26. It carries
+of its own cycle, except that VRF_ENABLE is sampled in cycle a for both. One result is returned per request in cycle a+26. It carries
 the destination lookup's hit, next hop and length, the request's tag, and
 ``lookup_rsp_rpf_pass``.
 
@@ -256,8 +256,11 @@ loose mode the source passes when its lookup hits a route of length 1 or more
 next-hop-to-port entry of the source's next hop is valid and that its port
 equals ``lookup_req_in_port``. The next-hop-to-port table has 16,384 entries of
 {valid, port[7:0]}, written through NH_PORT_ADDR and NH_PORT_DATA. Every entry
-is invalid after initialization. A table write takes effect for requests
-accepted after the write's access phase.
+is invalid after initialization. The table is read 23 cycles after a request's
+accept cycle, so a request accepted more than 26 cycles before the access phase
+of a table write sees the old entry, one accepted after the access phase sees
+the new entry, and for requests in between the outcome is free. Software is
+expected to change an entry while no traffic depends on it.
 
 5. Route Commands
 =================
@@ -372,7 +375,8 @@ code 3, when any of the following holds:
   and answered once, with the seq of its first beat.
 
 A well-formed command enters its VRF's queue of 4 commands. If that queue is
-full it is refused at once with code 2 (full). Queued commands are decided one
+full it is refused at once with code 2 (full). While statuses wait for
+``sts_tready``, ``cmd_tready`` can fall, so an immediate answer never gets lost. Queued commands are decided one
 at a time, round robin over the VRFs, so one VRF's backlog never holds the
 command stream. A command leaves its queue when it is decided, and the next
 decision waits until the previous decided status has been transferred.
@@ -523,11 +527,12 @@ is set. ``apb_pready`` is high in the access phase, except for NH_PORT_DATA,
 which adds wait states until the table access is done. ``apb_pslverr`` is set,
 and the access has no effect, for an unmapped address, a write to a read-only
 register, or a write of an illegal value (MERGE_SHARE below 2, a PORT_WEIGHT
-of 0). Registers can be accessed from the first cycle after the core leaves
+of 0), judged on the field after the byte strobes are applied. Reserved bits
+read 0. Registers can be accessed from the first cycle after the core leaves
 reset, before initialization has finished.
 
-Counters are 32 bits wide and wrap. Any write to a counter clears it, and an
-event in the same cycle as the clearing write is lost.
+Counters are 32 bits wide and wrap. Any write to a counter clears it, whatever
+its byte strobes, and an event in the same cycle as the clearing write is lost.
 
 7.2 Register map
 ----------------
@@ -568,7 +573,8 @@ VRFs and ports are unmapped.
      - RPF_STRICT
      - RW
      - 0
-     - [15:0] strict RPF per VRF (rpf2 uses it)
+     - [15:0] strict RPF per VRF, sampled at acceptance (rpf2 uses it).
+       Bits of absent VRFs read 0 and ignore writes.
    * - 0x0018
      - MERGE_SHARE
      - RW
@@ -589,7 +595,7 @@ VRFs and ports are unmapped.
      - RW
      - none
      - [8] valid, [7:0] port, of the entry at NH_PORT_ADDR (rpf2 only,
-       unmapped in lpm4)
+       unmapped in lpm4, where NH_PORT_ADDR still exists)
    * - 0x0100 + 0x20v + 4k
      - POOL_LIMIT[v][k]
      - RW
@@ -650,7 +656,7 @@ VRFs and ports are unmapped.
      - RPF_FAIL
      - counter
      - 0
-     - rpf2 results with ``lookup_rsp_rpf_pass`` clear
+     - rpf2 results with ``lookup_rsp_rpf_pass`` clear (stays 0 in lpm4)
    * - 0x0560 + 4k
      - POOL_FREE[k]
      - RO
