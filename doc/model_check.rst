@@ -1,0 +1,366 @@
+==========================
+Chinle-LPM Model Checking
+==========================
+
+1. Models
+=========
+
+The ordering rules between commits, merges, retirement, reclaim and in-flight
+lookups are checked by two Murphi models, which the rumur model checker turns
+into C verifiers. The protocol model works at the level of messages between
+the update processor, the delta buffer and the merge engine. The pipeline
+model works cycle by cycle on the lookup pipeline, the merge tokens and the
+allocator's reclaim. Both models are written from the architecture (sections
+5 to 9) and the interface specification, not from the RTL.
+
+Each rule that the models forced is a constant of its model. A run with the
+constant set to false must report the counterexample that led to the rule, so
+the models are shown to see each fault they guard against.
+
+1.1 Protocol Model
+------------------
+
+The protocol model holds one VRF on a 3-bit address space. Every prefix is
+zero in all its bits, so each route covers every longer one and all commands
+collide. The table below gives the prefixes and where the trie keeps them.
+The model's lengths stand for the level boundaries of the real trie, and the
+right-hand column gives the prefix used for the same role in the top-level
+tests of section 7.
+
+.. table::
+
+   ===========  ==================================================  =============
+   Model key    Place in the trie                                   Test prefix
+   ===========  ==================================================  =============
+   /0           Default register, one DEF write per merge           0.0.0.0/0
+   /1           Level 1, a run of two groups, one commit per group  10.0.0.0/8
+   /2           Level 1, one group                                  10.1.0.0/16
+   /3           Level 2 chunk below the group of /2, with a cover   10.1.2.0/24
+   ===========  ==================================================  =============
+
+Commands are adds (one of two next hops) and deletes of routes the CPU has.
+A delete names as its fallback the longest route that the CPU has had
+acknowledged, the default route included. A commit decision locks its target
+or reserved entry, the status transfer may come at any later step, and the
+delta write follows as a separate step. Between the decision and the write
+the merge engine can act.
+
+Delta entries are free, reserved, pending or frozen, and carry the lock and
+shadow marks of the interface specification. The write applies the shadow
+mark and the fallback rewrites on the buffer as it stands at the write. The
+delta buffer registers a hand-off offer, and the merge engine takes the
+offered entry in a later step. The engine latches the entry's route and
+fallback at the take and then makes one commit per step: each group word of
+the run, then the cover of the chunk below, or one chunk commit, or one DEF
+write. Chunk creation below a ROUTE or EMPTY leaf and chunk removal follow
+section 8 of the architecture. The engine retires the entry after its last
+commit.
+
+A lookup is evaluated in every state for every address. It walks the trie,
+takes the longest visible delta match and resolves by the rule of the
+architecture (section 5). Treating a lookup as one atomic step at its
+acceptance is exact because every trie write travels on a merge token and
+the delta compare sees the buffer of cycle 1. The pipeline model checks that
+claim cycle by cycle.
+
+Any message that arrives in a state that does not expect it stops the run
+with an error. A delta write to an entry that is no longer pending or
+reserved, a take of an entry that is locked or not pending, and a retirement
+of an entry that is not frozen are all errors.
+
+1.2 Pipeline Model
+------------------
+
+The pipeline model holds one route key in a trie of three RAMs, read in
+fixed stages after the accept cycle as in the real pipeline. Stage 1 reads
+the commit word R1 and makes the delta compare. Stage 2 reads the chunk pool
+at the address from R1. Stage 3 reads one word of a two-word leaf block at
+the address from the chunk and resolves. Each cycle the front end grants a
+lookup (with either leaf word), a merge token or nothing, so every mix of
+lookups and tokens is covered.
+
+A merge takes a visible, unlocked pending entry and allocates a chunk and a
+leaf block from their pools. It then queues the chunk write and the two leaf
+word writes, and queues the commit of R1 once those have been popped. Each
+RAM has its own request queue, and a token pops the head of a queue when it
+reaches that RAM's stage. In the cycle the token carrying the commit is
+granted, the engine retires the entry and frees the replaced chunk and leaf
+block. A freed block returns to its pool RECLAIM_DELAY cycles after the free.
+The engine stalls while no free block is available.
+
+The update processor side keeps the timing of the interface specification.
+A decision locks its target, the status transfer may be held off for any
+number of cycles, and the delta write lands one cycle after the transfer.
+A lookup accepted in the transfer cycle must return the old route and a
+lookup accepted one cycle later the new one (COMMIT_DELAY = 1).
+
+2. Properties
+=============
+
+The table below lists the properties each model checks. Liveness is checked
+as "from every reachable state a drained state can be reached", which rules
+out deadlock and a merge that never retires.
+
+.. table::
+
+   ========  ===========================================================================
+   Model     Property
+   ========  ===========================================================================
+   Protocol  Every lookup, in every state and at every address, equals the longest
+             match over the routes committed before its acceptance.
+   Protocol  At most one visible entry per key, and at most one frozen entry.
+   Protocol  No unexpected message (see section 1.1).
+   Protocol  Once the buffer has drained, the trie holds exactly the committed routes,
+             covers included, so no update is lost.
+   Protocol  The buffer can always drain.
+   Pipeline  Every lookup result, from the delta buffer or from the trie, equals the
+             route committed before its acceptance, and no lookup reads a word that
+             was never written.
+   Pipeline  No token writes a block that an in-flight lookup has still to read.
+   Pipeline  No block returns to its pool while an in-flight lookup has still to read it.
+   Pipeline  At most one visible entry, and the drained trie holds the committed route.
+   Pipeline  Lookups see successive commands on the key in commit order, because each
+             result is checked against the latest command committed before acceptance.
+   Pipeline  The buffer can always drain.
+   ========  ===========================================================================
+
+3. Sizes and Omissions
+======================
+
+Each run must finish within five minutes. The table below gives the sizes of
+the runs, which keep each of them well under that limit.
+
+.. table::
+
+   ================  ============================================================
+   Run               Size
+   ================  ============================================================
+   protocol_default  Keys /0, /1 and /3, two next hops, three delta entries
+   protocol_levels   Keys /1, /2 and /3, two next hops, three delta entries
+   pipeline          Three chunk blocks, three leaf blocks of two words, three
+                     route values, two delta entries, RECLAIM_DELAY = 3
+   pipeline_reuse    As pipeline, with RECLAIM_DELAY = 1 and the free check off
+   ================  ============================================================
+
+The protocol model runs twice because all four keys together take well over
+five minutes. The first run covers the default route against a level-1 run
+and a chunk. The second covers a chunk cover that moves between two level-1
+routes.
+
+The models leave out the following, which are covered by unit and top-level
+tests instead:
+
+* More than one VRF. VRFs share no routes, so they meet only in the delta
+  entry pool and the round robin, which change timing and not ordering.
+* Sibling prefixes and the interval join rule of the table format.
+* Quota and pool refusals. A refusal changes nothing, so the models simply do
+  not make the command. The allocator's page accounting is not modelled.
+* The command queues and malformed commands. Decisions are made one at a
+  time in command order.
+* The real stage offsets. The pipeline model keeps their order, with one RAM
+  per stage, and scales them to stages 1 to 3. Rule 9 of section 6 gives the
+  reclaim bound for the real offsets.
+* Cover writes and the DEF register in the pipeline model. Both are
+  in-place commit writes at one stage, which the commit of R1 stands for.
+* Deletes of routes the CPU does not have.
+* The rpf2 pairing of source and destination lookups.
+
+4. Running the Models
+=====================
+
+``make model`` generates each run's model from the sources in model/ with
+its constants set, compiles the verifier with ``-O2 -mcx16`` and runs it in
+build/model/. Idle fields are left undefined in both models, so states that
+differ only in unused fields are one state. A normal run passes when the
+verifier reports no error within 300 seconds. A fault run passes when the
+verifier reports the expected counterexample, and fault runs use one thread
+so that the counterexample found first is always the same. The target fails
+if any run fails, and its summary is written to build/model/results.txt. It
+is not part of CI.
+
+5. Results
+==========
+
+The table below gives the results of the normal runs as measured by
+``make model`` on the 8-thread build machine. The whole target, fault runs
+included, took 5 minutes 36 seconds. Times grow with the load on the machine.
+
+.. table::
+
+   ================  ===========  ========  ========
+   Run               States       Time (s)  Result
+   ================  ===========  ========  ========
+   protocol_default  284,220      48        pass
+   protocol_levels   400,003      58        pass
+   pipeline          2,835,951    123       pass
+   pipeline_reuse    368,178      14        pass
+   ================  ===========  ========  ========
+
+The fault runs below each remove one rule and report the counterexample
+named. Sections 6 and 7 give the rule and the test that each one became.
+
+.. table::
+
+   ==============  ====================  =========================================================
+   Fault run       Rule removed          Counterexample reported
+   ==============  ====================  =========================================================
+   no_lock         Rule 1, lock          Commit overwrites an entry that is no longer pending
+   no_withdraw     Rule 2, withdrawal    Take of an entry that is locked or not pending
+   early_search    Rule 3, search        Two visible entries with one key
+   frozen_fb       Rule 4, rewrite       Lookup differs from the longest committed match
+   no_default_fb   Rule 5, fallback      Lookup differs from the longest committed match
+   early_commit    Rule 7, commit order  Chunk written while a lookup still reads it
+   early_free      Rule 8, free          Chunk freed while a lookup still reads it
+   short_reclaim   Rule 9, reclaim       Leaf block freed while a lookup still reads it
+   early_retire    Rule 10, retire       Trie result differs from the route committed at
+                                         acceptance
+   ==============  ====================  =========================================================
+
+With every rule in place both models pass. The plan as written holds where
+it states a rule. Rules 2, 3 and 5 cover points the plan left open, where a
+natural implementation fails.
+
+6. Rules the Models Forced
+==========================
+
+The rules below are part of the interface specification. Rules 1, 4, 7, 8
+and 10 confirm the plan, and the fault runs show that each is needed.
+
+1. A commit decision locks the entry it will overwrite, or the free entry it
+   reserves, from the decision to the delta write. The merge engine can
+   neither take nor retire a locked entry.
+2. The hand-off offer is withdrawn in the cycle a decision locks the offered
+   entry, and merge_delta_take is honoured only for an entry that is pending
+   and unlocked in the take cycle. A registered offer can otherwise name an
+   entry that a decision locked in the meantime.
+3. A commit decision searches the delta buffer only after the previous
+   decision's write has landed. With a status transfer in cycle c the write
+   lands at the end of cycle c + 1, so the next search starts in cycle c + 2
+   at the earliest, or the write is forwarded to it. A search that misses the
+   write creates a second visible entry for the same key.
+4. Fallback rewrites apply to pending and frozen tombstones, and an add of
+   the default route rewrites every tombstone of the VRF whose fallback is
+   invalid.
+5. The fallback of a delete is the longest route the CPU has had
+   acknowledged that covers the prefix, and it is the default route (length
+   0) when no longer route covers it and a default route is set. A delete
+   sent before the status of an earlier command on a covering prefix of the
+   same VRF is wrong if that command is refused, so software waits for that
+   status first. The block trusts the fallback.
+6. The merge engine may latch an entry's route and fallback at the take. A
+   fallback rewritten during the merge is made good by the merge of the
+   command that caused the rewrite, which always follows. A successor entry
+   needs no hand-off logic of its own to wait for its shadowed twin, because
+   the twin is frozen only while the engine works on it.
+7. A commit write is queued only after every write that it makes reachable
+   has been popped. Queued together, the commit can pass a RAM before a later
+   word of the new block is written.
+8. The free request for a replaced block is sent in or after the cycle the
+   token carrying the commit is granted, never when the commit is queued.
+9. A freed block returns to its pool only after every lookup accepted before
+   the commit token has passed that pool's read stage. A block freed in the
+   grant cycle t can be read until cycle t - 1 + S, where S is the pool's
+   read address cycle, so RECLAIM_DELAY must be at least S - 1. The deepest
+   pool is LF3 with S = 19, so the bound is 18, and RECLAIM_DELAY = 34 meets
+   it with 16 cycles of margin. Reuse itself is safe at any delay because a
+   token that rewrites a reused block always follows every lookup that could
+   reach the block. The pipeline_reuse run shows this at a delay of 1.
+10. The merge engine retires an entry in or after the cycle the token
+    carrying its last commit is granted. A lookup accepted in the cycle
+    before that grant then still sees the entry, and every later lookup
+    follows the token.
+11. A command committed in cycle c is seen by lookups accepted in cycle c + 1
+    or later and by no earlier lookup (COMMIT_DELAY = 1), which the pipeline
+    model checks with the delta write at the end of cycle c + 1 and the
+    compare in cycle 1 of each lookup.
+
+7. Top-Level Tests
+==================
+
+Each counterexample becomes a top-level test on the lpm4 build with every
+port looking up the listed addresses every cycle. In the table, c is the
+cycle in which a command's status transfers, and a lookup accepted in cycle
+a returns its result in cycle a + 26. Every lookup is also checked against
+the reference model, and each test ends by waiting until the delta occupancy
+counter reads 0 and checking the addresses again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - MC-1
+     - Add 0.0.0.0/0 nh 1 and modify it to nh 2 in consecutive beats. Hold
+       status tready low before the first status, release it for one cycle
+       (c1), then hold it low for 200 cycles with the merge engine idle and
+       release it (c2).
+     - Lookups of 192.0.2.1 accepted in [c1 + 1, c2] return len 0 nh 1, and
+       those accepted from c2 + 1 on return len 0 nh 2. After draining, nh 2.
+       Repeat with 10.1.2.0/24 and lookups of 10.1.2.3.
+   * - MC-2
+     - In VRF 1 add 10.0.0.0/8 so that the merge engine is busy. In VRF 0 add
+       10.1.2.0/24 nh 1 and then modify it to nh 2 (c2), with the arrival of
+       the modify swept over 0 to 16 cycles around the retirement of the VRF 1
+       entry, one run per offset.
+     - In every run, lookups of 10.1.2.3 accepted from c2 + 1 on return len 24
+       nh 2, also after draining. The delta buffer checker reports no take of a
+       locked entry.
+   * - MC-3
+     - With tready high, send add 10.0.0.0/8 nh 1 (status in c1) and modify
+       10.0.0.0/8 nh 2 (status in c2) in consecutive beats. Repeat with a
+       delete (fb_valid 0) as the second command.
+     - Lookups of 10.2.0.1 accepted in [c1 + 1, c2] return len 8 nh 1, and
+       those accepted from c2 + 1 on return nh 2, or miss after the delete.
+       After draining the same holds.
+   * - MC-4
+     - Add 10.0.0.0/8 nh 1 and let it retire. Delete it with fb_valid 0 (c1),
+       then add 0.0.0.0/0 nh 3 (c2). Repeat with c2 at c1 + 10, 50, 100, 200
+       and 400, so that the /8 tombstone is pending in some runs and being
+       merged in others.
+     - Lookups of 10.2.0.1 accepted in [c1 + 1, c2] miss, and those accepted
+       from c2 + 1 on return len 0 nh 3, before and after the tombstone
+       retires.
+   * - MC-5
+     - Add 0.0.0.0/0 nh 1 and 10.0.0.0/8 nh 2, then delete 10.0.0.0/8 with a
+       valid fallback of len 0 and nh 1 (c).
+     - Lookups of 10.2.0.1 accepted from c + 1 on return len 0 nh 1 while the
+       tombstone is pending, while it is frozen and after it retires.
+   * - MC-6
+     - Add ten routes 10.1.2k.0/24 (k = 0 to 9) with nh 1, so that the level-2
+       chunk is dense, then modify 10.1.4.0/24 to nh 2 (c).
+     - Every lookup of 10.1.x.1 (x = 0 to 19) equals the reference at its
+       acceptance, and lookups of 10.1.4.1 accepted from c + 1 on return nh 2.
+   * - MC-7
+     - Set the maximum of VRF 0 so that LF2 and C2 keep few free pages. Modify
+       10.1.2.0/24 through nh 1, 2 and 3 in turn, each as soon as the previous
+       one retires, for 50 rounds, while VRF 1 adds and deletes 10.9.0.0/24
+       between rounds.
+     - Every lookup of 10.1.2.1 and 10.1.3.1 equals the reference at its
+       acceptance. The allocator checker reports no block allocated within
+       RECLAIM_DELAY cycles of its free, and the merge engine checker reports
+       no free before the commit token.
+   * - MC-8
+     - Add 10.1.2.0/24 nh 1 (c).
+     - Lookups of 10.1.2.3 accepted up to c miss, and every lookup accepted
+       from c + 1 on returns len 24 nh 1, in particular those accepted in the
+       30 cycles around the retirement.
+
+The table below maps each test to the fault run whose counterexample it
+reproduces.
+
+.. table::
+
+   ======  ============================================
+   Test    Fault run
+   ======  ============================================
+   MC-1    no_lock
+   MC-2    no_withdraw
+   MC-3    early_search
+   MC-4    frozen_fb
+   MC-5    no_default_fb
+   MC-6    early_commit
+   MC-7    early_free, short_reclaim
+   MC-8    early_retire
+   ======  ============================================

@@ -1,0 +1,119 @@
+# =============================================================================
+# model.mk : model checking of the update protocol and the pipeline
+# =============================================================================
+
+MODEL_SRC    := model
+MODEL_OUT    := build/model
+RUMUR        ?= rumur
+MODEL_CC     ?= gcc
+MODEL_CFLAGS := -O2 -mcx16
+MODEL_LIMIT  := 300
+
+# -----------------------------------------------------------------------------
+# Runs that must pass: name, source, constant overrides
+# -----------------------------------------------------------------------------
+
+MODEL_RUNS := protocol_default protocol_levels pipeline pipeline_reuse
+
+model_protocol_default_SRC := update_protocol
+model_protocol_default_SET := OMITTED_KEY=2
+model_protocol_levels_SRC  := update_protocol
+model_protocol_levels_SET  := OMITTED_KEY=0
+model_pipeline_SRC         := pipeline
+model_pipeline_SET         :=
+model_pipeline_reuse_SRC   := pipeline
+model_pipeline_reuse_SET   := RECLAIM_DELAY=1 CHECK_FREE=false
+
+# -----------------------------------------------------------------------------
+# Runs with one rule removed, each must report its counterexample
+# -----------------------------------------------------------------------------
+
+MODEL_FAULTS := no_lock no_withdraw early_search frozen_fb no_default_fb \
+                early_commit early_free early_retire short_reclaim
+
+model_no_lock_SRC          := update_protocol
+model_no_lock_SET          := LOCK_TARGET=false
+model_no_lock_EXPECT       := commit overwrites an entry that is no longer pending
+model_no_withdraw_SRC      := update_protocol
+model_no_withdraw_SET      := WITHDRAW_OFFER=false
+model_no_withdraw_EXPECT   := take of an entry that is locked or not pending
+model_early_search_SRC     := update_protocol
+model_early_search_SET     := SEARCH_AFTER_WRITE=false
+model_early_search_EXPECT  := at most one visible entry per key
+model_frozen_fb_SRC        := update_protocol
+model_frozen_fb_SET        := REWRITE_FROZEN_FB=false
+model_frozen_fb_EXPECT     := lookup equals longest committed match
+model_no_default_fb_SRC    := update_protocol
+model_no_default_fb_SET    := FALLBACK_DEFAULT=false
+model_no_default_fb_EXPECT := lookup equals longest committed match
+model_early_commit_SRC     := pipeline
+model_early_commit_SET     := COMMIT_AFTER_POP=false
+model_early_commit_EXPECT  := chunk written while a lookup still reads it
+model_early_free_SRC       := pipeline
+model_early_free_SET       := FREE_AT_GRANT=false
+model_early_free_EXPECT    := chunk freed while a lookup still reads it
+model_early_retire_SRC     := pipeline
+model_early_retire_SET     := RETIRE_AT_GRANT=false
+model_early_retire_EXPECT  := trie result differs from the route committed at acceptance
+model_short_reclaim_SRC    := pipeline
+model_short_reclaim_SET    := RECLAIM_DELAY=1
+model_short_reclaim_EXPECT := leaf block freed while a lookup still reads it
+
+# -----------------------------------------------------------------------------
+# Generate, compile and run
+# -----------------------------------------------------------------------------
+
+.PRECIOUS: $(MODEL_OUT)/%.m $(MODEL_OUT)/%.c $(MODEL_OUT)/%.bin
+
+# Rewrite "  NAME : value;" lines of the model for each override
+model_sed = $(foreach s,$(1),-e 's/^\(  $(word 1,$(subst =, ,$(s))) *: \).*;/\1$(word 2,$(subst =, ,$(s)));/')
+
+define model_source
+$(MODEL_OUT)/$(1).m: $(MODEL_SRC)/$(model_$(1)_SRC).m $(MODEL_SRC)/model.mk | $(MODEL_OUT)
+	sed -e '' $(call model_sed,$(model_$(1)_SET)) $$< > $$@
+endef
+
+$(foreach run,$(MODEL_RUNS) $(MODEL_FAULTS),$(eval $(call model_source,$(run))))
+
+# Fault runs use one thread so that the same counterexample is found first
+$(MODEL_OUT)/%.c: $(MODEL_OUT)/%.m
+	$(RUMUR) --quiet --deadlock-detection stuck \
+	  $(if $(filter $*,$(MODEL_FAULTS)),--threads 1) --output $@ $<
+
+$(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+$(MODEL_OUT):
+	mkdir -p $@
+
+# A run passes only on a clean finish inside the time limit
+$(MODEL_OUT)/%.pass: $(MODEL_OUT)/%.bin
+	@rm -f $@
+	@start=$$(date +%s); \
+	timeout $(MODEL_LIMIT) ./$< > $(MODEL_OUT)/$*.log 2>&1; rc=$$?; \
+	end=$$(date +%s); \
+	states=$$(sed -n 's/^\s*\([0-9]*\) states, .*/\1/p' $(MODEL_OUT)/$*.log); \
+	if [ $$rc -eq 124 ]; then \
+	  echo "$* FAIL: over $(MODEL_LIMIT) s"; exit 1; \
+	elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $(MODEL_OUT)/$*.log; then \
+	  echo "$* FAIL: see $(MODEL_OUT)/$*.log"; exit 1; \
+	fi; \
+	echo "$* pass: $$states states in $$((end - start)) s" | tee $@
+
+# A fault run passes when the model reports the expected counterexample
+$(MODEL_OUT)/%.caught: $(MODEL_OUT)/%.bin
+	@rm -f $@
+	@timeout $(MODEL_LIMIT) ./$< > $(MODEL_OUT)/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] || [ $$rc -eq 124 ] || ! grep -qF '$(model_$*_EXPECT)' $(MODEL_OUT)/$*.log; then \
+	  echo "$* FAIL: counterexample not found"; exit 1; \
+	fi; \
+	echo "$* caught: $(model_$*_EXPECT)" | tee $@
+
+.PHONY: model model-clean
+
+model: $(MODEL_RUNS:%=$(MODEL_OUT)/%.pass) $(MODEL_FAULTS:%=$(MODEL_OUT)/%.caught)
+	@cat $^ > $(MODEL_OUT)/results.txt
+	@echo "model: $(words $^) runs as expected"
+
+model-clean:
+	rm -rf $(MODEL_OUT)
