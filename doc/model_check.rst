@@ -10,8 +10,9 @@ lookups are checked by two Murphi models, which the rumur model checker turns
 into C verifiers. The protocol model works at the level of messages between
 the update processor, the delta buffer and the merge engine. The pipeline
 model works cycle by cycle on the lookup pipeline, the merge tokens and the
-allocator's reclaim. Both models are written from the architecture (sections
-5 to 9) and the interface specification, not from the RTL.
+allocator's reclaim. Both models are written from the Chinle-LPM
+Microarchitecture (sections 2, 3, 6 and 7) and the Chinle-LPM Interface
+Specification, not from the RTL.
 
 Each rule that the models forced is a constant of its model. A run with the
 constant set to false must report the counterexample that led to the rule, so
@@ -53,12 +54,12 @@ offered entry in a later step. The engine latches the entry's route and
 fallback at the take and then makes one commit per step: each group word of
 the run, then the cover of the chunk below, or one chunk commit, or one DEF
 write. Chunk creation below a ROUTE or EMPTY leaf and chunk removal follow
-section 8 of the architecture. The engine retires the entry after its last
+the Chinle-LPM Microarchitecture, section 6.3. The engine retires the entry after its last
 commit.
 
 A lookup is evaluated in every state for every address. It walks the trie,
 takes the longest visible delta match and resolves by the rule of the
-architecture (section 5). Treating a lookup as one atomic step at its
+Chinle-LPM Interface Specification (section 4.2). Treating a lookup as one atomic step at its
 acceptance is exact because every trie write travels on a merge token and
 the delta compare sees the buffer of cycle 1. The pipeline model checks that
 claim cycle by cycle.
