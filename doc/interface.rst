@@ -414,8 +414,10 @@ delete. Entries leave the buffer when the merge engine retires them.
 
 When a command on a prefix P commits, each pending delete of the same VRF whose
 prefix lies strictly inside P has its fallback updated: an add or modify of P
-becomes the fallback when P is at least as long as the current fallback, and a
-delete of P passes on its own fallback when P is the current fallback. This
+becomes the fallback when the delete has none or P is at least as long as the
+current fallback, and a delete of P passes on its own fallback when P is the
+current fallback. This applies to deletes that the merge engine is working on
+as well as to waiting ones. This
 keeps every delete's result equal to the rule of section 4.2 while later
 commands commit.
 
