@@ -474,6 +474,15 @@ reserves nothing new. The command is refused with quota when, in some pool, the
 VRF's usage plus its pending charges plus the new charge would exceed its
 maximum. It is refused with full when a pool cannot keep every VRF's unmet
 minimum, all pending charges and its merge reserve beside the new charge.
+Each pool is divided into pages of its largest block size (16 words in LF1, 4
+in C2 and C3, 64 in LF2 and LF3), and a page belongs to one VRF at a time. A
+VRF's usage in a pool is the number of words in the pages it owns, and this is
+the figure that its minimum and maximum are compared with. Pages that no VRF
+owns are free. The first LF1 page holds the empty segment that every group
+shares at reset and belongs to no VRF, so it is neither free nor used. Once
+every delta entry has retired and the reclaim delay has passed, the usage of
+all VRFs plus the free words equals the pool size (less 16 words in LF1), and
+the live words (words in blocks that hold table nodes) are at most the usage.
 Usage, charges and free space are reported in POOL_USAGE, POOL_FREE,
 POOL_LIVE and POOL_CHARGED. Lowering a maximum below a VRF's usage removes
 nothing and refuses that VRF's adds until usage falls.
@@ -607,7 +616,7 @@ VRFs and ports are unmapped.
      - POOL_USAGE[v][k]
      - RO
      - 0
-     - [15:0] words in use by the VRF, [31:16] words charged to it
+     - [15:0] words in the pages the VRF owns, [31:16] words charged to it
    * - 0x0500 + 8p
      - LOOKUPS[p]
      - counter
@@ -662,13 +671,13 @@ VRFs and ports are unmapped.
    * - 0x0560 + 4k
      - POOL_FREE[k]
      - RO
-     - pool size
-     - [16:0] free words of pool k
+     - pool size (LF1 less 16)
+     - [16:0] words of pool k in pages that no VRF owns
    * - 0x0580 + 4k
      - POOL_LIVE[k]
      - RO
      - 0
-     - [16:0] words in use in pool k
+     - [16:0] words of pool k in blocks that hold table nodes
    * - 0x05A0 + 4k
      - POOL_CHARGED[k]
      - RO

@@ -93,7 +93,7 @@ async def wait_merged(env, limit=MERGE_WAIT):
 
 
 async def check_pools(env, settle=1000):
-    """Pool registers once every entry has retired: no charges, live words add up."""
+    """Pool registers once every entry has retired: no charges, pages add up."""
     await env.cycles(settle)
     for pool in range(NUM_POOLS):
         size = env.map.pool_words[pool]
@@ -108,10 +108,10 @@ async def check_pools(env, settle=1000):
                 env.error(f"POOL_USAGE[{vrf}][{pool}] charges {usage >> 16} words with the delta buffer empty")
         if charged:
             env.error(f"POOL_CHARGED[{pool}] is {charged} with the delta buffer empty")
-        if live != used:
-            env.error(f"POOL_LIVE[{pool}] is {live}, the VRFs use {used}")
-        if free + live > size:
-            env.error(f"POOL_FREE[{pool}] {free} and POOL_LIVE {live} exceed the pool of {size} words")
+        if live > used:
+            env.error(f"POOL_LIVE[{pool}] is {live}, above the {used} words the VRFs own")
+        if free + used != size - reg.ROOT_PAGE_WORDS[pool]:
+            env.error(f"POOL_FREE[{pool}] {free} and the {used} owned words do not add up to the pool of {size} words")
         env.log.info("pool %d: %d live, %d free of %d words", pool, live, free, size)
 
 

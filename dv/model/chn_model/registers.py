@@ -31,6 +31,9 @@ DELTA_OCC     = 0x0554
 DELTA_PEAK    = 0x0558
 RPF_FAIL      = 0x055C
 POOL_FREE     = 0x0560
+
+# The shared empty segment keeps the first LF1 page out of every VRF's pages
+ROOT_PAGE_WORDS = (16, 0, 0, 0, 0)
 POOL_LIVE     = 0x0580
 POOL_CHARGED  = 0x05A0
 
@@ -124,7 +127,7 @@ class RegisterMap:
         if rpf:
             self._add("RPF_FAIL", RPF_FAIL, "counter", 0, 0xFFFFFFFF)
         for pool in range(NUM_POOLS):
-            self._add(f"POOL_FREE[{pool}]", pool_free(pool), "RO", self.pool_words[pool], 0x1FFFF)
+            self._add(f"POOL_FREE[{pool}]", pool_free(pool), "RO", self.pool_words[pool] - ROOT_PAGE_WORDS[pool], 0x1FFFF)
             self._add(f"POOL_LIVE[{pool}]", pool_live(pool), "RO", 0, 0x1FFFF)
             self._add(f"POOL_CHARGED[{pool}]", pool_charged(pool), "RO", 0, 0x1FFFF)
 
