@@ -1,0 +1,474 @@
+// =============================================================================
+// chn_alloc_charge.sv : commit charges, quota and pool guarantees
+// =============================================================================
+
+module chn_alloc_charge
+  import chn_pkg::*;
+#(
+    parameter int unsigned                              NUM_VRF  = 16,
+    parameter logic        [NUM_POOLS-1:0][CLASS_W-1:0] POOL_TOP = {3'd6, 3'd2, 3'd6, 3'd2, 3'd4}
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_min,
+    input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_max,
+
+    // Charge request, held until done
+    input  logic                charge_valid,
+    input  logic    [VRF_W-1:0] charge_vrf,
+    input  logic    [LEN_W-1:0] charge_len,
+    output logic                charge_done,
+    output status_e             charge_code,
+
+    // Release at retirement
+    input logic             release_valid,
+    input logic [VRF_W-1:0] release_vrf,
+    input logic [LEN_W-1:0] release_len,
+
+    // Pool state
+    input logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words,
+    input pool_words_t                                           free_pages,
+
+    // Pending charges
+    output logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] pending_words,
+    output pool_words_t                                           pool_pending_words
+);
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned NUM_GROUPS = (NUM_VRF + GROUP - 1) / GROUP;
+  localparam int unsigned CLAIM_W = WORDS_W + 1;
+  localparam int unsigned GROUP_W = CLAIM_W + $clog2(GROUP + 1);
+  localparam int unsigned NUM_PAIRS = (NUM_GROUPS + 1) / 2;
+  localparam int unsigned PAIR_W = GROUP_W + 1;
+  localparam int unsigned TOTAL_W = PAIR_W + $clog2(NUM_PAIRS + 1);
+  localparam int unsigned QUOTA_W = WORDS_W + 2;
+  localparam int unsigned VRF_IDX_W = (NUM_VRF > 1) ? $clog2(NUM_VRF) : 1;
+
+  typedef logic [NUM_POOLS-1:0][CLAIM_W-1:0] pool_claims_t;
+
+  // ===========================================================================
+  // Stage valids
+  // ===========================================================================
+
+  localparam int unsigned STAGES = 7;
+
+  logic [STAGES:1] valid_q;
+  logic            done_q;
+  logic            accept;
+
+  assign accept = charge_valid && !(|valid_q) && !done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      done_q  <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[STAGES-1:1], accept};
+      done_q  <= valid_q[STAGES];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: requested charge
+  // ===========================================================================
+
+  // The rounding mask is folded into the requester's addend here, so stage 2
+  // needs one adder per count
+  logic        [  VRF_W-1:0] vrf_s1;
+  logic        [NUM_VRF-1:0] vrf_hit_s1;
+  pool_words_t               charge_s1;
+  pool_words_t               charge_round_s1;
+  pool_words_t               charge_words;
+
+  assign charge_words = add_charge(charge_len);
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      vrf_s1    <= charge_vrf;
+      charge_s1 <= charge_words;
+      for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+        vrf_hit_s1[vrf] <= (charge_vrf == VRF_W'(vrf));
+      end
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        charge_round_s1[pool] <= charge_words[pool] + ((WORDS_W'(1) << POOL_TOP[pool]) - 1'b1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: minimums and pending charges in pages, requester's counts
+  // ===========================================================================
+
+  logic         [  NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] pending_q;
+  logic         [VRF_IDX_W-1:0]                             vrf_index_s1;
+  logic                                                     absent_s1;
+  pool_claims_t [  NUM_VRF-1:0]                             min_pages;
+  pool_claims_t [  NUM_VRF-1:0]                             pending_pages;
+
+  assign vrf_index_s1 = vrf_s1[VRF_IDX_W-1:0];
+
+  // An absent VRF owns nothing and may grow nowhere
+  if (NUM_VRF < MAX_VRF) begin : g_absent
+    assign absent_s1 = (vrf_s1 >= VRF_W'(NUM_VRF));
+  end else begin : g_all_present
+    assign absent_s1 = 1'b0;
+  end
+
+  always_comb begin
+    for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        logic [CLAIM_W-1:0] page_mask;
+        logic [CLAIM_W-1:0] addend;
+        page_mask                = (CLAIM_W'(1) << POOL_TOP[pool]) - 1'b1;
+        addend                   = vrf_hit_s1[vrf] ? CLAIM_W'(charge_round_s1[pool]) : page_mask;
+        min_pages[vrf][pool]     = (CLAIM_W'(cfg_pool_min[vrf][pool]) + page_mask) >> POOL_TOP[pool];
+        pending_pages[vrf][pool] = (CLAIM_W'(pending_q[vrf][pool]) + addend) >> POOL_TOP[pool];
+      end
+    end
+  end
+
+  pool_claims_t [NUM_VRF-1:0] min_pages_s2;
+  pool_claims_t [NUM_VRF-1:0] pending_pages_s2;
+  pool_words_t                owned_s2;
+  pool_words_t                pending_s2;
+  pool_words_t                max_s2;
+  logic                       absent_s2;
+  logic         [  VRF_W-1:0] vrf_s2;
+  pool_words_t                charge_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      min_pages_s2     <= min_pages;
+      pending_pages_s2 <= pending_pages;
+      owned_s2         <= owned_words[vrf_index_s1];
+      pending_s2       <= pending_q[vrf_index_s1];
+      max_s2           <= cfg_pool_max[vrf_s1];
+      absent_s2        <= absent_s1;
+      vrf_s2           <= vrf_s1;
+      charge_s2        <= charge_s1;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: unmet minimums, usage of the requester
+  // ===========================================================================
+
+  pool_claims_t [  NUM_VRF-1:0]              unmet_pages;
+  logic         [NUM_POOLS-1:0][QUOTA_W-1:0] usage;
+
+  always_comb begin
+    for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        logic [CLAIM_W-1:0] owned_pages;
+        owned_pages = CLAIM_W'(owned_words[vrf][pool]) >> POOL_TOP[pool];
+        unmet_pages[vrf][pool] = (min_pages_s2[vrf][pool] > owned_pages) ? min_pages_s2[vrf][pool] - owned_pages : '0;
+      end
+    end
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      usage[pool] = QUOTA_W'(owned_s2[pool]) + QUOTA_W'(pending_s2[pool]) + QUOTA_W'(charge_s2[pool]);
+    end
+  end
+
+  pool_claims_t [  NUM_VRF-1:0]              unmet_pages_s3;
+  pool_claims_t [  NUM_VRF-1:0]              pending_pages_s3;
+  logic         [NUM_POOLS-1:0][QUOTA_W-1:0] usage_s3;
+  pool_words_t                               max_s3;
+  logic                                      absent_s3;
+  logic         [    VRF_W-1:0]              vrf_s3;
+  pool_words_t                               charge_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      unmet_pages_s3   <= unmet_pages;
+      pending_pages_s3 <= pending_pages_s2;
+      usage_s3         <= usage;
+      max_s3           <= max_s2;
+      absent_s3        <= absent_s2;
+      vrf_s3           <= vrf_s2;
+      charge_s3        <= charge_s2;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: claim of every VRF on free pages, quota of the requester
+  // ===========================================================================
+
+  // A VRF claims the larger of its unmet minimum and its pending charges, both
+  // in whole pages, because its own adds draw on its minimum first.
+  pool_claims_t [  NUM_VRF-1:0] claim;
+  logic         [NUM_POOLS-1:0] quota;
+
+  always_comb begin
+    for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        claim[vrf][pool] = (unmet_pages_s3[vrf][pool] > pending_pages_s3[vrf][pool]) ? unmet_pages_s3[vrf][pool]
+                                                                                     : pending_pages_s3[vrf][pool];
+      end
+    end
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      quota[pool] = absent_s3 || (usage_s3[pool] > QUOTA_W'(max_s3[pool]));
+    end
+  end
+
+  pool_claims_t [  NUM_VRF-1:0] claim_s4;
+  logic         [NUM_POOLS-1:0] quota_s4;
+  logic         [    VRF_W-1:0] vrf_s4;
+  pool_words_t                  charge_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      claim_s4  <= claim;
+      quota_s4  <= quota;
+      vrf_s4    <= vrf_s3;
+      charge_s4 <= charge_s3;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: claims summed in groups of four VRFs
+  // ===========================================================================
+
+  logic [NUM_GROUPS-1:0][NUM_POOLS-1:0][GROUP_W-1:0] group_sum;
+
+  always_comb begin
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        group_sum[group][pool] = '0;
+        for (int unsigned member = 0; member < GROUP; member++) begin
+          if (group * GROUP + member < NUM_VRF) begin
+            group_sum[group][pool] = group_sum[group][pool] + GROUP_W'(claim_s4[group*GROUP+member][pool]);
+          end
+        end
+      end
+    end
+  end
+
+  logic        [NUM_GROUPS-1:0][NUM_POOLS-1:0][GROUP_W-1:0] group_sum_s5;
+  logic        [ NUM_POOLS-1:0]                             quota_s5;
+  logic        [     VRF_W-1:0]                             vrf_s5;
+  pool_words_t                                              charge_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      group_sum_s5 <= group_sum;
+      quota_s5     <= quota_s4;
+      vrf_s5       <= vrf_s4;
+      charge_s5    <= charge_s4;
+    end
+  end
+
+  // ===========================================================================
+  // Stages 6 and 7: claims of all VRFs, summed in pairs of groups
+  // ===========================================================================
+
+  logic [NUM_PAIRS-1:0][NUM_POOLS-1:0][PAIR_W-1:0] pair_sum;
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        pair_sum[pair][pool] = PAIR_W'(group_sum_s5[2*pair][pool]);
+        if (2 * pair + 1 < NUM_GROUPS) begin
+          pair_sum[pair][pool] = pair_sum[pair][pool] + PAIR_W'(group_sum_s5[2*pair+1][pool]);
+        end
+      end
+    end
+  end
+
+  logic        [NUM_PAIRS-1:0][NUM_POOLS-1:0][PAIR_W-1:0] pair_sum_s6;
+  logic        [NUM_POOLS-1:0]                            quota_s6;
+  logic        [    VRF_W-1:0]                            vrf_s6;
+  pool_words_t                                            charge_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      pair_sum_s6 <= pair_sum;
+      quota_s6    <= quota_s5;
+      vrf_s6      <= vrf_s5;
+      charge_s6   <= charge_s5;
+    end
+  end
+
+  logic [NUM_POOLS-1:0][TOTAL_W-1:0] claimed;
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      claimed[pool] = '0;
+      for (int unsigned pair = 0; pair < NUM_PAIRS; pair++) begin
+        claimed[pool] = claimed[pool] + TOTAL_W'(pair_sum_s6[pair][pool]);
+      end
+    end
+  end
+
+  logic        [NUM_POOLS-1:0][TOTAL_W-1:0] claimed_s7;
+  logic        [NUM_POOLS-1:0]              quota_s7;
+  logic        [    VRF_W-1:0]              vrf_s7;
+  pool_words_t                              charge_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      claimed_s7 <= claimed;
+      quota_s7   <= quota_s6;
+      vrf_s7     <= vrf_s6;
+      charge_s7  <= charge_s6;
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  // The merge reserve is the one page that the claims must leave free. Free
+  // pages are read now, later than the claims, so a page taken meanwhile
+  // makes the answer only more careful.
+  logic    [NUM_POOLS-1:0] full;
+  status_e                 code;
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      full[pool] = (charge_s7[pool] != '0) && (claimed_s7[pool] >= TOTAL_W'(free_pages[pool]));
+    end
+    if (|quota_s7) begin
+      code = STS_QUOTA;
+    end else if (|full) begin
+      code = STS_FULL;
+    end else begin
+      code = STS_OK;
+    end
+  end
+
+  status_e                   code_q;
+  logic                      granted_q;
+  logic        [NUM_VRF-1:0] grant_hit_q;
+  pool_words_t               grant_words_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_q    <= STS_OK;
+      granted_q <= 1'b0;
+    end else begin
+      granted_q <= valid_q[STAGES] && (code == STS_OK);
+      if (valid_q[STAGES]) begin
+        code_q <= code;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[STAGES]) begin
+      for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+        grant_hit_q[vrf] <= (vrf_s7 == VRF_W'(vrf));
+      end
+      grant_words_q <= charge_s7;
+    end
+  end
+
+  assign charge_done = done_q;
+  assign charge_code = code_q;
+
+  // ===========================================================================
+  // Pending charges
+  // ===========================================================================
+
+  // A grant or a release reaches the counts two cycles after it is known, in
+  // time for the next request, which reads them no earlier. The operands are
+  // registered once more before the per-VRF adders, because each fans out to
+  // every VRF, and the counts add a zero when nothing happened. No charge
+  // exceeds 512 words (a /1 in LF1), so the operands are narrow.
+  localparam int unsigned DELTA_W = 11;
+
+  typedef logic [NUM_POOLS-1:0][DELTA_W-1:0] pool_deltas_t;
+
+  logic                      release_valid_q;
+  logic        [NUM_VRF-1:0] release_hit_q;
+  pool_words_t               release_words_q;
+  pool_words_t               pool_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+      release_hit_q   <= '0;
+      release_words_q <= '0;
+    end else begin
+      release_valid_q <= release_valid;
+      if (release_valid) begin
+        for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+          release_hit_q[vrf] <= (release_vrf == VRF_W'(vrf));
+        end
+        release_words_q <= add_charge(release_len);
+      end
+    end
+  end
+
+  // Update operands
+  logic         [NUM_VRF-1:0] update_grant_q;
+  logic         [NUM_VRF-1:0] update_release_q;
+  pool_deltas_t               update_charge_q;
+  pool_deltas_t               update_minus_release_q;
+  pool_deltas_t               update_difference_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_grant_q         <= '0;
+      update_release_q       <= '0;
+      update_charge_q        <= '0;
+      update_minus_release_q <= '0;
+      update_difference_q    <= '0;
+    end else begin
+      update_grant_q   <= granted_q ? grant_hit_q : '0;
+      update_release_q <= release_valid_q ? release_hit_q : '0;
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        update_charge_q[pool] <= DELTA_W'(grant_words_q[pool]);
+        update_minus_release_q[pool] <= -DELTA_W'(release_words_q[pool]);
+        update_difference_q[pool]    <= (granted_q ? DELTA_W'(grant_words_q[pool]) : '0)
+                                        - (release_valid_q ? DELTA_W'(release_words_q[pool]) : '0);
+      end
+    end
+  end
+
+  // Counts
+  logic [NUM_VRF-1:0][NUM_POOLS-1:0][DELTA_W-1:0] delta;
+
+  always_comb begin
+    for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        if (update_grant_q[vrf] && update_release_q[vrf]) begin
+          delta[vrf][pool] = update_difference_q[pool];
+        end else if (update_grant_q[vrf]) begin
+          delta[vrf][pool] = update_charge_q[pool];
+        end else if (update_release_q[vrf]) begin
+          delta[vrf][pool] = update_minus_release_q[pool];
+        end else begin
+          delta[vrf][pool] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q      <= '0;
+      pool_pending_q <= '0;
+    end else begin
+      for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+        for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+          pending_q[vrf][pool] <= pending_q[vrf][pool]
+                                  + {{(WORDS_W - DELTA_W) {delta[vrf][pool][DELTA_W-1]}}, delta[vrf][pool]};
+        end
+      end
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        pool_pending_q[pool] <= pool_pending_q[pool]
+                                + {{(WORDS_W - DELTA_W) {update_difference_q[pool][DELTA_W-1]}}, update_difference_q[pool]};
+      end
+    end
+  end
+
+  assign pending_words      = pending_q;
+  assign pool_pending_words = pool_pending_q;
+
+endmodule

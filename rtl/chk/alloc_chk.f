@@ -1,0 +1,2 @@
+rtl/chk/chn_alloc_chk.sv
+rtl/chk/chn_alloc_bind.sv

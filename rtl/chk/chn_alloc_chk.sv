@@ -1,0 +1,344 @@
+// =============================================================================
+// chn_alloc_chk.sv : allocator protocol, ownership and accounting checks
+// =============================================================================
+
+module chn_alloc_chk
+  import chn_pkg::*;
+#(
+    parameter int unsigned NUM_VRF       = 16,
+    parameter int unsigned LF1_WORDS     = 16384,
+    parameter int unsigned C2_WORDS      = 16384,
+    parameter int unsigned LF2_WORDS     = 32768,
+    parameter int unsigned C3_WORDS      = 16384,
+    parameter int unsigned LF3_WORDS     = 16384,
+    parameter int unsigned RECLAIM_DEPTH = 8,
+    parameter int unsigned AGE_W         = $clog2(RECLAIM_DELAY + 1),
+    parameter int unsigned COUNT_W       = $clog2(RECLAIM_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic                upd_alloc_charge_valid,
+    input logic    [VRF_W-1:0] upd_alloc_charge_vrf,
+    input logic                alloc_upd_charge_done,
+    input status_e             alloc_upd_charge_code,
+    input logic                delta_alloc_release_valid,
+    input logic    [VRF_W-1:0] delta_alloc_release_vrf,
+
+    input logic                         merge_alloc_req_valid,
+    input logic                         alloc_merge_req_ready,
+    input alloc_req_t                   merge_alloc_req,
+    input logic                         alloc_merge_rsp_valid,
+    input logic       [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    input logic                         merge_alloc_free_valid,
+    input logic                         alloc_merge_free_ready,
+    input free_req_t                    merge_alloc_free,
+
+    input logic        [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] alloc_regs_vrf_live,
+    input logic        [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] alloc_regs_vrf_charged,
+    input pool_words_t                                           alloc_regs_pool_free,
+    input pool_words_t                                           alloc_regs_pool_live,
+    input pool_words_t                                           alloc_regs_pool_charged,
+
+    // Reclaim queue
+    input logic               reclaim_pop,
+    input logic [  AGE_W-1:0] reclaim_age,
+    input logic [COUNT_W-1:0] reclaim_count
+);
+
+  // ===========================================================================
+  // Bounds
+  // ===========================================================================
+
+  function automatic int unsigned max_words(input int unsigned first, input int unsigned second);
+    return (first > second) ? first : second;
+  endfunction
+
+  localparam int unsigned PAGE_CLASS[NUM_POOLS] = '{4, 2, 6, 2, 6};
+  localparam int unsigned POOL_WORDS[NUM_POOLS] = '{LF1_WORDS, C2_WORDS, LF2_WORDS, C3_WORDS, LF3_WORDS};
+  localparam int unsigned MAX_WORDS = max_words(
+      LF1_WORDS, max_words(C2_WORDS, max_words(LF2_WORDS, max_words(C3_WORDS, LF3_WORDS)))
+  );
+  localparam int unsigned CHARGE_BOUND = 12;
+  localparam int unsigned FREE_OP_CYCLES = 40;
+
+  // Longest wait of an allocation whose memory is in the reclaim queue
+  localparam int unsigned ALLOC_BOUND = RECLAIM_DELAY + (RECLAIM_DEPTH + 2) * FREE_OP_CYCLES;
+  localparam int unsigned INIT_BOUND = MAX_WORDS + 16;
+
+  // ===========================================================================
+  // Shadow of handed-out blocks
+  // ===========================================================================
+
+  localparam longint NEVER = -1;
+
+  longint unsigned             cycle;
+  logic                        held        [NUM_POOLS] [MAX_WORDS];
+  logic            [VRF_W-1:0] held_vrf    [NUM_POOLS] [MAX_WORDS];
+  longint                      freed_at    [NUM_POOLS] [MAX_WORDS];
+  longint                      free_stamps [        $];
+  int unsigned                 outstanding;
+  alloc_req_t                  open_req;
+
+  logic                        alloc_fire;
+  logic                        free_fire;
+
+  assign alloc_fire = merge_alloc_req_valid && alloc_merge_req_ready;
+  assign free_fire  = merge_alloc_free_valid && alloc_merge_free_ready;
+
+  function automatic int unsigned block_words(input pool_e pool, input logic [CLASS_W-1:0] size_class);
+    int unsigned size;
+    size = (int'(size_class) > PAGE_CLASS[pool]) ? PAGE_CLASS[pool] : int'(size_class);
+    return 1 << size;
+  endfunction
+
+  // Response checks against the shadow
+  logic rsp_misplaced;
+  logic rsp_owned;
+  logic rsp_early;
+  logic rsp_foreign;
+
+  always_comb begin
+    int unsigned words;
+    int unsigned page_words;
+    int unsigned page_base;
+    words         = 0;
+    page_words    = 0;
+    page_base     = 0;
+    rsp_misplaced = 1'b0;
+    rsp_owned     = 1'b0;
+    rsp_early     = 1'b0;
+    rsp_foreign   = 1'b0;
+    if (alloc_merge_rsp_valid && open_req.pool <= POOL_LF3) begin
+      words = block_words(open_req.pool, open_req.size_class);
+      page_words = 1 << PAGE_CLASS[open_req.pool];
+      page_base = int'(alloc_merge_rsp_addr) & ~(page_words - 1);
+      rsp_misplaced = (int'(alloc_merge_rsp_addr) % words != 0)
+                      || (int'(alloc_merge_rsp_addr) + words > POOL_WORDS[open_req.pool])
+                      || (open_req.pool == POOL_LF1 && int'(alloc_merge_rsp_addr) < page_words);
+      if (!rsp_misplaced) begin
+        for (int unsigned word = 0; word < words; word++) begin
+          if (held[open_req.pool][int'(alloc_merge_rsp_addr)+word]) begin
+            rsp_owned = 1'b1;
+          end
+          if (freed_at[open_req.pool][int'(alloc_merge_rsp_addr)+word] != NEVER
+              && longint'(cycle) - freed_at[open_req.pool][int'(alloc_merge_rsp_addr)+word] < longint'(RECLAIM_DELAY)) begin
+            rsp_early = 1'b1;
+          end
+        end
+        for (int unsigned word = 0; word < page_words; word++) begin
+          if (held[open_req.pool][page_base+word] && held_vrf[open_req.pool][page_base+word] != open_req.vrf) begin
+            rsp_foreign = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Free checks against the shadow
+  logic free_unowned;
+
+  always_comb begin
+    int unsigned words;
+    words        = 0;
+    free_unowned = 1'b0;
+    if (free_fire && merge_alloc_free.pool <= POOL_LF3) begin
+      words = block_words(merge_alloc_free.pool, merge_alloc_free.size_class);
+      if (int'(merge_alloc_free.addr) % words != 0 || int'(merge_alloc_free.addr) + words > POOL_WORDS[merge_alloc_free.pool]) begin
+        free_unowned = 1'b1;
+      end else begin
+        for (int unsigned word = 0; word < words; word++) begin
+          if (!held[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word]
+              || held_vrf[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word] != merge_alloc_free.vrf) begin
+            free_unowned = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reclaim order follows free order
+  logic reclaim_early;
+
+  always_comb begin
+    reclaim_early = 1'b0;
+    if (reclaim_pop && free_stamps.size() != 0) begin
+      reclaim_early = longint'(cycle) - free_stamps[0] < longint'(RECLAIM_DELAY);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle       <= 0;
+      outstanding <= 0;
+      open_req    <= '0;
+      free_stamps.delete();
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        for (int unsigned word = 0; word < MAX_WORDS; word++) begin
+          held[pool][word]     <= 1'b0;
+          held_vrf[pool][word] <= '0;
+          freed_at[pool][word] <= NEVER;
+        end
+      end
+    end else begin
+      cycle <= cycle + 1;
+      if (alloc_fire) begin
+        open_req <= merge_alloc_req;
+      end
+      outstanding <= outstanding + int'(alloc_fire) - int'(alloc_merge_rsp_valid);
+      if (alloc_merge_rsp_valid && !rsp_misplaced && open_req.pool <= POOL_LF3) begin
+        for (int unsigned word = 0; word < block_words(open_req.pool, open_req.size_class); word++) begin
+          held[open_req.pool][int'(alloc_merge_rsp_addr)+word]     <= 1'b1;
+          held_vrf[open_req.pool][int'(alloc_merge_rsp_addr)+word] <= open_req.vrf;
+        end
+      end
+      if (free_fire && !free_unowned && merge_alloc_free.pool <= POOL_LF3) begin
+        for (
+            int unsigned word = 0; word < block_words(merge_alloc_free.pool, merge_alloc_free.size_class); word++
+        ) begin
+          held[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word]     <= 1'b0;
+          freed_at[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word] <= longint'(cycle);
+        end
+      end
+      if (reclaim_pop && free_stamps.size() != 0) begin
+        void'(free_stamps.pop_front());
+      end
+      if (free_fire) begin
+        free_stamps.push_back(longint'(cycle));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Accounting sums
+  // ===========================================================================
+
+  logic [NUM_POOLS-1:0] pages_balance;
+  logic [NUM_POOLS-1:0] live_within_owned;
+  logic [NUM_POOLS-1:0] charged_sum;
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      longint owned;
+      longint charged;
+      longint usable;
+      owned   = 0;
+      charged = 0;
+      for (int unsigned vrf = 0; vrf < MAX_VRF; vrf++) begin
+        owned += longint'(alloc_regs_vrf_live[vrf][pool]);
+        charged += longint'(alloc_regs_vrf_charged[vrf][pool]);
+      end
+      usable                  = longint'(POOL_WORDS[pool]) - ((pool == 0) ? longint'(1 << PAGE_CLASS[0]) : 0);
+      pages_balance[pool]     = (owned + longint'(alloc_regs_pool_free[pool]) == usable);
+      live_within_owned[pool] = (longint'(alloc_regs_pool_live[pool]) <= owned);
+      charged_sum[pool]       = (charged == longint'(alloc_regs_pool_charged[pool]));
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Properties are disabled through a flop, so rst_n stays an asynchronous
+  // reset only, as lint expects
+  logic checking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  default disable iff (!checking_q);
+
+  // Initialization
+  a_init_stays :
+  assert property (init_done |=> init_done);
+  a_init_bound :
+  assert property (cycle >= longint'(INIT_BOUND) |-> init_done);
+  a_init_quiet :
+  assert property (!init_done |-> !alloc_merge_req_ready && !alloc_merge_free_ready);
+
+  // Handshakes
+  a_req_hold :
+  assert property (merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
+      merge_alloc_req
+  ));
+  a_free_hold :
+  assert property (merge_alloc_free_valid && !alloc_merge_free_ready |=> merge_alloc_free_valid && $stable(
+      merge_alloc_free
+  ));
+  a_req_legal :
+  assert property (alloc_fire |-> merge_alloc_req.pool <= POOL_LF3
+                                && int'(merge_alloc_req.vrf) < NUM_VRF
+                                && int'(merge_alloc_req.size_class) <= PAGE_CLASS[merge_alloc_req.pool]);
+  a_free_legal :
+  assert property (free_fire |-> merge_alloc_free.pool <= POOL_LF3
+                                 && int'(merge_alloc_free.vrf) < NUM_VRF
+                                 && int'(merge_alloc_free.size_class) <= PAGE_CLASS[merge_alloc_free.pool]);
+  a_rsp_requested :
+  assert property (alloc_merge_rsp_valid |-> outstanding == 1);
+  a_one_outstanding :
+  assert property (outstanding != 0 && !alloc_merge_rsp_valid |-> !alloc_merge_req_ready);
+
+  // No allocation failure while the guarantees hold
+  a_alloc_answered :
+  assert property (alloc_fire |-> ##[1:ALLOC_BOUND] alloc_merge_rsp_valid);
+
+  // No block owned twice, nothing reused before its reclaim delay
+  a_rsp_in_pool :
+  assert property (alloc_merge_rsp_valid |-> !rsp_misplaced);
+  a_rsp_not_owned :
+  assert property (alloc_merge_rsp_valid |-> !rsp_owned);
+  a_rsp_reclaimed :
+  assert property (alloc_merge_rsp_valid |-> !rsp_early);
+  a_rsp_own_page :
+  assert property (alloc_merge_rsp_valid |-> !rsp_foreign);
+  a_free_owned :
+  assert property (free_fire |-> !free_unowned);
+  a_reclaim_delay :
+  assert property (reclaim_pop |-> reclaim_age >= AGE_W'(RECLAIM_DELAY) && !reclaim_early);
+  a_reclaim_full :
+  assert property (reclaim_count == COUNT_W'(RECLAIM_DEPTH) |-> !alloc_merge_free_ready);
+
+  // Charges
+  logic charge_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_open <= 1'b0;
+    end else if (upd_alloc_charge_valid) begin
+      charge_open <= 1'b1;
+    end else if (alloc_upd_charge_done) begin
+      charge_open <= 1'b0;
+    end
+  end
+
+  a_charge_pulse :
+  assert property (alloc_upd_charge_done |=> !alloc_upd_charge_done);
+  a_charge_answered :
+  assert property (alloc_upd_charge_done |-> charge_open);
+  a_charge_code :
+  assert property (alloc_upd_charge_done |-> alloc_upd_charge_code inside {STS_OK, STS_QUOTA, STS_FULL});
+  a_charge_bound :
+  assert property ($rose(upd_alloc_charge_valid) |-> ##[1:CHARGE_BOUND] alloc_upd_charge_done);
+  a_release_vrf :
+  assert property (delta_alloc_release_valid |-> int'(delta_alloc_release_vrf) < NUM_VRF);
+  a_charge_vrf :
+  assert property (upd_alloc_charge_valid |-> int'(upd_alloc_charge_vrf) < NUM_VRF);
+
+  // Accounting
+  a_pages_balance :
+  assert property (init_done |-> &pages_balance);
+  a_live_owned :
+  assert property (init_done |-> &live_within_owned);
+  a_charged_sum :
+  assert property (&charged_sum);
+
+endmodule
