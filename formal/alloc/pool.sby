@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 28
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -D SYNTHESIS --top chn_alloc_pool_formal chn_pkg.sv chn_ram_sp.sv chn_alloc_pool.sv chn_alloc_pool_formal.sv
+prep -top chn_alloc_pool_formal
+
+[files]
+rtl/pkg/chn_pkg.sv
+rtl/common/chn_ram_sp.sv
+rtl/alloc/chn_alloc_pool.sv
+formal/alloc/chn_alloc_pool_formal.sv
