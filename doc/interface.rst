@@ -472,8 +472,11 @@ delta entry retires. The charge depends on the prefix length as listed below.
 An add or modify whose key already has a pending entry that holds a charge
 reserves nothing new. The command is refused with quota when, in some pool, the
 VRF's usage plus its pending charges plus the new charge would exceed its
-maximum. It is refused with full when a pool cannot keep every VRF's unmet
-minimum, all pending charges and its merge reserve beside the new charge.
+maximum. Otherwise it is refused with full when, in some pool that the new
+charge grows, the free pages are fewer than one merge reserve page plus, summed
+over the VRFs, the larger of each VRF's unmet minimum and its pending charges
+(the new charge included for the commanding VRF), each rounded up to whole
+pages.
 Each pool is divided into pages of its largest block size (16 words in LF1, 4
 in C2 and C3, 64 in LF2 and LF3), and a page belongs to one VRF at a time. A
 VRF's usage in a pool is the number of words in the pages it owns, and this is
