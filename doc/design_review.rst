@@ -120,7 +120,9 @@ issues in the README.
      - One VRF's blocks interleaved with another's in every top-class block, so
        the other VRF's freed words could not rejoin and its minimum was lost.
      - major
-     - Each top-class block (page) is owned by one VRF at a time.
+     - Each top-class block (page) is owned by one VRF at a time, and the full
+       check counts, per VRF, the larger of its unmet minimum and its pending
+       charges in whole pages.
      - not yet covered
    * - SR-5
      - A /4 add over 2,048 level-2 chunks needs 4,096 cover accesses, about

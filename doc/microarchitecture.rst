@@ -287,9 +287,40 @@ which ``make test`` runs, with one token every 8 cycles.
 7. Allocator
 ============
 
+7.1 Pools and pages
+-------------------
+
 Each of the five pools is a binary buddy allocator whose largest class is a
 page (16 words in LF1, 4 in the chunk pools, 64 in LF2 and LF3). A page belongs
-to one VRF at a time, so one VRF's small blocks never split another VRF's
-pages. Charges reserved at commit, per-VRF minimums and one merge reserve page
-per pool are counted against the free pages. A freed block waits 34 cycles (L
-plus a margin of 8) after its free request before it can be handed out again.
+to one VRF at a time, so one VRF's small blocks never split another VRF's pages
+and a VRF's freed words always rejoin into its own pages. A page whose blocks
+are all free again returns to the shared free-page list. The first LF1 page
+holds the shared empty segment and is kept out of the free pool.
+
+The free lists and the block state live in the allocator's own RAMs, two per
+pool of the pool's depth: one holds the block state and the next link, the
+other the previous link, so a buddy is unlinked from the middle of its list in
+a fixed number of accesses. Allocator operations therefore never use merge
+tokens. Each pool runs one operation at a time. An allocation is answered 7
+cycles after it is accepted plus one cycle per split, and waits rather than
+fails while the pool has no fitting block and no free page.
+
+7.2 Charges and guarantees
+--------------------------
+
+A charge request is answered 8 cycles after it is taken. It is refused with
+quota when, in some pool, the VRF's owned words plus its pending charges plus
+the new charge exceed its maximum. It is refused with full when, in some pool
+that the charge grows, the free pages are fewer than one reserve page plus, for
+every VRF, the larger of its unmet minimum and its pending charges, each in
+whole pages. Taking the larger of the two lets a VRF's own adds draw on its
+minimum. A release at retirement is taken in any cycle.
+
+7.3 Reclaim
+-----------
+
+A freed block enters an 8-entry reclaim queue and reaches the free lists 34
+cycles (L plus a margin of 8) after its free request, then joins its buddies at
+about 4 cycles per class. The merge engine sends a free only after the token
+carrying the commit that unlinks the block has been granted, so every lookup
+that could read the block has left the pipeline by then.
