@@ -5,6 +5,7 @@
 import cocotb
 
 import chn_cases as cases
+import chn_review_cases as review
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -50,3 +51,8 @@ async def test_lookup_share(dut):
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_fairness(dut):
     await cases.fairness(dut)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_rpf_table_init(dut):
+    await review.rpf_table_init(dut)
