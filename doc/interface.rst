@@ -703,8 +703,36 @@ every port's credits to ``CREDITS``, restores every register to its reset value
 and empties the table. The client must be reset with the block. A request offered
 in the first cycle in which ready is high is accepted normally.
 
-9. Errors
-=========
+9. Performance
+==============
+
+The block is designed for the figures below. Each is measured by a make target
+named in the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Clock
+     - 600 MHz
+   * - Result latency L
+     - 26 cycles, at most 28
+   * - Lookup share with every port saturated and merges pending
+     - at least 7/8 of the cycles (525 M lookups/s)
+   * - Share of each other port when one port offers three times its share at
+       equal weights
+     - at least a quarter of the lookup slots, with at most 8 cycles of wait at
+       the arbiter
+   * - A /16 to /24 add or delete at full lookup load
+     - leaves the delta buffer within 16,000 cycles of its commit
+   * - Sustained updates at full lookup load
+     - one every 4,000 cycles without refusal
+   * - Capacity of the full build
+     - 64K prefixes of an enterprise mix in the default pools
+
+10. Errors
+==========
 
 The RAMs carry no error-correcting code. A credit returned beyond ``CREDITS``, a
 request whose data changes while it waits for ready, or a delete with a wrong
