@@ -1,6 +1,6 @@
-=============================
+===============================
 Chinle-LPM Design Review Record
-=============================
+===============================
 
 1. Findings
 ===========
@@ -28,14 +28,14 @@ issues in the README.
      - critical
      - A level holds only its own lengths and each chunk carries a cover. A
        change rewrites one node of its level and the covers directly below.
-     - not yet covered
+     - ``test_update_latency`` (lpm4, a /16 over 24 /24s with host routes at the reduced size) and the merge engine unit testbench (the full 256 /24s)
    * - DR-2
      - Two sibling /17s with one next hop were joined, the chunk collapsed into
        a level-1 leaf of length 17, and deleting one /17 lost the other.
      - critical
      - Equal neighbours join only within one route's block. A chunk collapses
        only when it holds no route and no pointer.
-     - not yet covered
+     - ``test_siblings`` (lpm4) and the merge engine unit testbench
    * - DR-3
      - A decision found a pending entry, status was held off, the merge engine
        froze the entry, and the overwrite landed in the frozen entry, which then
@@ -43,58 +43,58 @@ issues in the README.
      - critical
      - The target entry is locked from decision to write. Shadow marks and
        fallback rewrites are evaluated in the write cycle.
-     - not yet covered
+     - ``test_modify_pending`` and ``test_mc_lock`` (lpm4), delta buffer unit testbench
    * - DR-4
      - A shadowed add parked for memory, its successor delete merged and
        retired, and the parked add later wrote the deleted route back.
      - critical
      - No parking. Memory is charged at commit, the copy comes from a merge
        reserve, and a shadowed entry retires before its successor is taken.
-     - not yet covered
+     - ``test_delete_shadow`` and ``test_delete_during_merge`` (lpm4)
    * - DR-5
      - With a pool full, no delete could allocate its copy, nothing was freed
        again, and the VRF was refused until reset.
      - critical
      - Per-pool merge reserve. Deletes carry no charge. Usage counts live
        blocks only.
-     - not yet covered
+     - ``test_pool_limit_full`` and ``test_pool_fill_and_drain`` (lpm4), allocator unit testbench (``test_dr5``)
    * - DR-6
      - The /0 merge wrote the default register directly, so lookups accepted
        before the command became visible read the new default.
      - major
      - The default register is written by a merge token at the resolve stage.
        VRF enable is sampled at acceptance.
-     - not yet covered
+     - ``test_default_route_under_load`` (both builds) and ``test_vrf_enable_under_load`` (lpm4)
    * - DR-7
      - Fallbacks were rewritten only in pending tombstones, so a frozen
        tombstone returned a stale fallback after its covering route changed.
      - major
      - Fallback rewrites apply to pending and frozen tombstones.
-     - not yet covered
+     - ``test_covering_change`` and ``test_mc_default_fallback_late`` (lpm4), delta buffer unit testbench
    * - DR-8
      - Adds were accepted just under a VRF's limit, then parked for memory
        and held shared delta entries for good.
      - major
      - Each add reserves its worst-case growth at commit. Excess adds are
        refused with quota or full.
-     - not yet covered
+     - ``test_quota_while_other_updates`` (lpm4)
    * - DR-9
      - Minimums were counted in free words, so another VRF could leave only
        one-word holes and a VRF with an unmet minimum got no 2-word block.
      - major
      - Guarantees are counted in whole free top-class blocks.
-     - not yet covered
+     - allocator unit testbench (``test_dr9``)
    * - DR-10
      - The level-3 chunk pool held at most 2,048 dense chunks, 159 % short for
        13,000 /32s at four per /24.
      - major
      - Pools sized from the enterprise mix, with C3 at 16K words.
-     - not yet covered
+     - ``make capacity`` on the full build
    * - DR-11
      - 7/8 of a clock below 600 MHz misses the 525 M lookups/s rate.
      - minor
      - The clock target is 600 MHz (1,667 ps).
-     - not yet covered
+     - ``make synth`` timed at 1,667 ps
    * - SR-1
      - A delete's copy split the merge reserve. Its old block could not join
        its live buddy, no top-class block remained, and the next larger
@@ -107,7 +107,7 @@ issues in the README.
        gives each of up to 512 groups its own segment.
      - major
      - The level-1 charge of lengths 1 to 9 is one word per group covered.
-     - not yet covered
+     - ``test_short_route_quota`` (lpm4)
    * - SR-3
      - The CPU streamed a delete whose fallback assumed an earlier delete of
        the covering route, which was then refused. The wrong fallback reached
@@ -115,7 +115,7 @@ issues in the README.
      - major
      - The CPU must not send a delete while a command on a containing prefix of
        the same VRF awaits its status (interface specification, section 5.2).
-     - not yet covered
+     - ``test_fallback_after_refusal`` (lpm4)
    * - SR-4
      - One VRF's blocks interleaved with another's in every top-class block, so
        the other VRF's freed words could not rejoin and its minimum was lost.
@@ -123,21 +123,21 @@ issues in the README.
      - Each top-class block (page) is owned by one VRF at a time, and the full
        check counts, per VRF, the larger of its unmet minimum and its pending
        charges in whole pages.
-     - not yet covered
+     - allocator unit testbench (``test_fragmentation``)
    * - SR-5
      - A /4 add over 2,048 level-2 chunks needs 4,096 cover accesses, about
        32,768 cycles at one token in eight, and a /24 of another VRF waits
        behind it.
      - major
      - open
-     - not yet covered
+     - ``test_short_prefix_latency`` (lpm4), which fails and is a known issue
    * - SR-6
      - The next-hop-to-port table was never initialized, so a random valid
        entry could pass strict RPF.
      - major
      - Initialization writes every entry invalid before the ports become
        ready.
-     - not yet covered
+     - ``test_rpf_table_init`` (rpf2)
 
 2. Design Changes After Review
 ==============================
@@ -156,9 +156,10 @@ below with the cases they were checked against.
        instead of linking free blocks through the trie RAMs.
      - Allocator operations then use no merge tokens, so a list operation
        never waits for a pipeline slot and never races a lookup.
-     - not yet covered
+     - allocator unit testbench, the bounded ownership and reclaim proofs, and
+       ``test_mc_reuse`` (lpm4)
    * - The result latency L is 26 cycles in both builds instead of 24.
      - The rpf2 verdict needs the source result, a two-cycle table read and a
        compare after the destination has been resolved, and L is one constant
        for every build.
-     - not yet covered
+     - every top-level test checks each result at exactly 26 cycles
