@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants_draw.py : draws one-line RTL faults into the mutant table
+# =============================================================================
+
+import argparse
+import hashlib
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+UNITS = ["fe", "lookup", "update", "merge", "alloc", "regs"]
+COLUMNS = ["id", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order from a start that rotates by id
+OPERATORS = [
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("ge_to_gt", r"(?<![<>=])>=", ">"),
+    ("gt_to_ge", r"(?<![-<>=])>(?![>=])", ">="),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("plus_to_minus", r"(?<=[\w)\]] )\+(?= [\w('])", "-"),
+    ("minus_to_plus", r"(?<=[\w)\]] )-(?= [\w('])", "+"),
+    ("drop_not", r"!(?=[\w(])", ""),
+    ("drop_invert", r"~(?=[\w(])", ""),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("bitand_to_bitor", r"(?<=[\w)\]] )&(?= [\w(~!])", "|"),
+    ("bitor_to_bitand", r"(?<=[\w)\]] )\|(?= [\w(~!])", "&"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|unique|priority)\b|\?|"
+    r"\w*(valid|ready|state|fire|grant|req|done|full|empty|busy|credit|count|ptr|en|enable|stall|pending|"
+    r"take|retire|commit|ok|hit|sel|last|first|head|tail|epoch)\w*\s*(<=|=)[^=]"
+)
+SKIPPED = re.compile(
+    r"^\s*(//|/\*|\*|`|import\b|package\b|endpackage\b|module\b|endmodule\b|typedef\b|localparam\b|parameter\b|"
+    r"input\b|output\b|inout\b|function\b|endfunction\b|assert\b|assume\b|cover\b|for\b|\$|\.|\))"
+)
+# Reset branches and loop headers give faults that do not build or that
+# nothing can see, so they are not drawn
+RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_n")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0]
+
+
+def unit_sources(unit):
+    listing = Path("rtl") / unit / "files.f"
+    if not listing.is_file():
+        return []
+    return [Path(word) for word in listing.read_text().split() if word.endswith(".sv")]
+
+
+def candidate_lines(paths):
+    control = []
+    data = []
+    for path in paths:
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = strip_comment(text)
+            if not code.strip() or "\t" in text or SKIPPED.match(code) or RESET_TEST.search(code):
+                continue
+            if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                continue
+            entry = f"{path}:{number}"
+            (control if CONTROL_WORDS.search(code) else data).append(entry)
+    return control, data
+
+
+def random_stream(seed, path):
+    # shuf reads its randomness from a file, so a fixed seed gives a fixed draw
+    with open(path, "wb") as stream:
+        for counter in range(4096):
+            stream.write(hashlib.sha256(f"{seed}:{counter}".encode()).digest())
+
+
+def shuffled(entries, seed, count):
+    if not entries or count <= 0:
+        return []
+    with tempfile.TemporaryDirectory() as folder:
+        source = Path(folder) / "random"
+        random_stream(seed, source)
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source}"],
+            input="\n".join(sorted(entries)) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
+    return result.stdout.split()
+
+
+def mutate(text, mutant_id):
+    code = strip_comment(text)
+    for offset in range(len(OPERATORS)):
+        _, pattern, replacement = OPERATORS[(mutant_id + offset) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return text[: match.start()] + replacement + text[match.end() :]
+    return None
+
+
+def catching_test(path):
+    # The unit's own bench, or a bench named after the file's block, else the top level
+    unit = Path(path).parts[1]
+    benches = sorted(bench.parent.name for bench in Path("dv/unit").glob("*/tb.f"))
+    for bench in benches:
+        if bench == unit or Path(path).stem.startswith(f"chn_{bench}"):
+            return f"unit.{bench}"
+    return "top"
+
+
+def read_table(path):
+    rows = []
+    if path.is_file():
+        for line in path.read_text().splitlines()[1:]:
+            if line.strip():
+                rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    lines = ["\t".join(COLUMNS)]
+    lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="chinle-lpm")
+    parser.add_argument("--units", nargs="*", default=UNITS)
+    args = parser.parse_args()
+
+    missing = [unit for unit in args.units if not unit_sources(unit)]
+    if missing:
+        print(f"mutants_draw: no sources for unit(s) {' '.join(missing)}")
+        return 1
+
+    rows = read_table(args.table)
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+
+    # Each unit gets an equal share, and half of all lines are control logic
+    shares = [args.count // len(args.units) + (index < args.count % len(args.units)) for index in range(len(args.units))]
+    control_left = args.count // 2
+    drawn = []
+    control_total = 0
+    data_total = 0
+    for index, unit in enumerate(args.units):
+        control, data = candidate_lines(unit_sources(unit))
+        control = [entry for entry in control if entry not in taken]
+        data = [entry for entry in data if entry not in taken]
+        control_total += len(control)
+        data_total += len(data)
+        units_left = len(args.units) - index
+        control_share = min(shares[index], -(-control_left // units_left) if index % 2 == 0 else control_left // units_left)
+        picked = shuffled(control, f"{args.seed}:{unit}:control:{next_id}", control_share)
+        control_left -= len(picked)
+        picked += shuffled(data, f"{args.seed}:{unit}:data:{next_id}", shares[index] - len(picked))
+        drawn += picked
+
+    added = 0
+    for entry in drawn:
+        file_name, number = entry.rsplit(":", 1)
+        text = Path(file_name).read_text().splitlines()[int(number) - 1]
+        new_text = mutate(text, next_id)
+        if new_text is None or new_text == text:
+            continue
+        rows.append(
+            {
+                "id": next_id,
+                "file": file_name,
+                "line": number,
+                "old": text.strip(),
+                "new": new_text.strip(),
+                "test": catching_test(file_name),
+            }
+        )
+        next_id += 1
+        added += 1
+
+    write_table(args.table, rows)
+    print(f"mutants_draw: {added} rows added ({control_total} control and {data_total} data lines to draw from)")
+    return 0 if added == args.count else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
