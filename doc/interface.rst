@@ -426,8 +426,9 @@ commands commit.
 
 Each VRF has a minimum and a maximum in each of the five pools, set in
 POOL_LIMIT and counted in words. An add or modify reserves a charge when it is
-decided, the worst-case growth of one add in each pool, and holds it until its
-delta entry retires. The charge depends on the prefix length as listed below.
+decided, the worst-case growth of one add in each pool rounded up to whole
+pages, and holds it until its delta entry retires. The charge depends on the
+prefix length as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -444,30 +445,30 @@ delta entry retires. The charge depends on the prefix length as listed below.
      - 0
      - 0
      - 0
-   * - 1 to 9
+   * - 1 to 6
      - 2^(10−len)
      - 0
      - 0
      - 0
      - 0
-   * - 10 to 16
-     - 8
+   * - 7 to 16
+     - 16
      - 0
      - 0
      - 0
      - 0
    * - 17 to 24
-     - 8
+     - 16
      - 4
-     - 32
+     - 64
      - 0
      - 0
    * - 25 to 32
-     - 8
+     - 16
      - 4
-     - 32
+     - 64
      - 4
-     - 32
+     - 64
 
 An add or modify whose key already has a pending entry that holds a charge
 reserves nothing new. The command is refused with quota when, in some pool, the
