@@ -1,0 +1,371 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : capacity run check and pool fill report
+# =============================================================================
+
+import argparse
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+POOLS = ("LF1", "C2", "LF2", "C3", "LF3")
+POOL_WORDS = (16384, 16384, 32768, 16384, 16384)
+NUM_VRF = 16
+STATUS_NAMES = {0: "ok", 1: "quota", 2: "full", 3: "malformed"}
+LISTED_MISMATCHES = 20
+
+
+def mask(length):
+    return ((1 << length) - 1) << (32 - length) if length else 0
+
+
+def decode(line):
+    word = int(line, 16)
+    return {
+        "vrf": word >> 4 & 0xF,
+        "len": word >> 8 & 0x3F,
+        "seq": word >> 16 & 0xFFFF,
+        "prefix": word >> 32 & 0xFFFFFFFF,
+        "nh": word >> 64 & 0x3FFF,
+    }
+
+
+class Results:
+    def __init__(self, path):
+        self.problems = []
+        self.start = None
+        self.cycles = {}
+        self.refused = {}
+        self.statuses = None
+        self.pools = {}
+        self.usage = {}
+        self.counters = {}
+        self.growth = {}
+        self.lookups = []
+        self.watchdog = None
+        self.stopped = None
+        self.ended = False
+        if not path.is_file():
+            self.problems.append(f"no results file {path}")
+            return
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                self.parse(fields)
+            except (ValueError, IndexError, KeyError):
+                self.problems.append(f"unparsed results line {number}: {line[:80]}")
+
+    def parse(self, fields):
+        kind = fields[0]
+        values = fields[1:]
+        if kind == "start":
+            self.start = tuple(int(value) for value in values[:3])
+        elif kind == "cycles":
+            self.cycles[values[0]] = int(values[1])
+        elif kind == "statuses":
+            self.statuses = tuple(int(value) for value in values[:4])
+        elif kind == "refused":
+            self.refused[int(values[0])] = int(values[1])
+        elif kind == "pool":
+            self.pools[int(values[0])] = tuple(int(value) for value in values[1:4])
+        elif kind == "usage":
+            self.usage[(int(values[0]), int(values[1]))] = (int(values[2]), int(values[3]))
+        elif kind == "counter":
+            self.counters[values[0]] = int(values[1])
+        elif kind == "growth":
+            self.growth.setdefault(int(values[0]), {})[int(values[1])] = (int(values[2]), int(values[3]))
+        elif kind == "lookup":
+            index, vrf, address, hit, nh, length = values
+            self.lookups.append((int(index), int(vrf), int(address, 16), int(hit), int(nh), int(length)))
+        elif kind == "watchdog":
+            self.watchdog = (int(values[0]), int(values[1]))
+        elif kind == "stopped":
+            self.stopped = int(values[0])
+        elif kind == "end":
+            self.ended = True
+        else:
+            raise ValueError(kind)
+
+
+# -----------------------------------------------------------------------------
+# Reference LPM over the committed routes
+# -----------------------------------------------------------------------------
+
+
+def build_tables(routes, count, refused):
+    tables = [dict() for _ in range(NUM_VRF)]
+    for index in range(count):
+        if index in refused:
+            continue
+        route = routes[index]
+        tables[route["vrf"]][(route["prefix"], route["len"])] = route["nh"]
+    return tables
+
+
+def longest_match(table, address):
+    for length in range(32, -1, -1):
+        key = (address & mask(length), length)
+        if key in table:
+            return 1, table[key], length
+    return 0, 0, 0
+
+
+# -----------------------------------------------------------------------------
+# Report text
+# -----------------------------------------------------------------------------
+
+
+def table_text(header, rows):
+    widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(str(cell).rjust(width) for cell, width in zip(header, widths)), rule]
+    lines += ["  ".join(str(cell).rjust(width) for cell, width in zip(row, widths)) for row in rows]
+    lines.append(rule)
+    return lines
+
+
+def section(lines, title):
+    lines += ["", title, "-" * len(title), ""]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Capacity run check and pool fill report")
+    parser.add_argument("--routes", required=True, type=Path)
+    parser.add_argument("--results", required=True, type=Path)
+    parser.add_argument("--log", required=True, type=Path)
+    parser.add_argument("--rc", required=True, type=Path)
+    parser.add_argument("--seconds", required=True, type=Path)
+    parser.add_argument("--mix", required=True, type=Path)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--checkers", type=int, choices=(0, 1), default=1)
+    parser.add_argument(
+        "--assertion-pattern",
+        required=True,
+        help="regular expression of a log line of a failed assertion, with its message as group 1",
+    )
+    arguments = parser.parse_args()
+
+    failures = []
+    routes = [decode(line) for line in arguments.routes.read_text().split()]
+    results = Results(arguments.results)
+    failures += results.problems
+
+    rc_text = arguments.rc.read_text().strip() if arguments.rc.is_file() else ""
+    rc = int(rc_text) if rc_text.isdigit() else None
+    seconds_text = arguments.seconds.read_text().strip() if arguments.seconds.is_file() else ""
+    log = arguments.log.read_text(errors="replace") if arguments.log.is_file() else ""
+    summary = re.findall(r"^(\d+) passed, (\d+) failed$", log, re.MULTILINE)
+    assertion_failures = Counter(
+        match.group(1).strip() for match in re.finditer(arguments.assertion_pattern, log, re.MULTILINE)
+    )
+
+    if rc is None:
+        failures.append("the simulator left no exit code")
+    elif rc == 124:
+        failures.append("the simulation timed out")
+    elif rc != 0:
+        failures.append(f"the simulator exited with code {rc}")
+    if not summary:
+        failures.append("the testbench printed no pass and fail line")
+    elif summary[-1][1] != "0":
+        failures.append(f"the testbench counted {summary[-1][1]} failures")
+    if results.watchdog:
+        failures.append(f"the watchdog stopped the run at cycle {results.watchdog[0]}")
+    if results.stopped:
+        failures.append(f"the run stopped at its error limit ({results.stopped})")
+    if results.start is None or not results.ended:
+        failures.append("the results file is incomplete")
+
+    count, lookup_count, occupancy = results.start or (0, 0, 0)
+    if results.statuses is None:
+        failures.append("the load did not finish")
+    statuses = results.statuses or ("-",) * 4
+    if results.refused:
+        failures.append(f"{len(results.refused)} of {count} commands refused")
+
+    # Pool fill
+    lines = ["Capacity run report", "===================", ""]
+    lines.append(
+        f"The run loaded {count} routes of the enterprise mix into the full lpm4 build through the command "
+        f"stream, with at most {occupancy} delta entries and commands in flight, and read the pool registers "
+        "once the delta buffer had drained."
+    )
+
+    section(lines, "1. Run")
+    rows = [
+        ("routes sent", count),
+        ("statuses ok", statuses[0]),
+        ("statuses quota", statuses[1]),
+        ("statuses full", statuses[2]),
+        ("statuses malformed", statuses[3]),
+        ("cycles to initialize", results.cycles.get("init", "-")),
+        ("cycles to load", results.cycles.get("load", "-")),
+        ("cycles to drain", results.cycles.get("drain", "-")),
+        ("cycles in all", results.cycles.get("total", "-")),
+        ("wall time, s", seconds_text or "-"),
+        ("simulator exit code", rc if rc is not None else "-"),
+    ]
+    for name in ("STS_OK", "STS_QUOTA", "STS_FULL", "STS_MALFORMED", "MERGES", "DELTA_PEAK"):
+        rows.append((name, results.counters.get(name, "-")))
+    lines.append("The table lists the command outcomes, the run length and the counters read at the end.")
+    lines.append("")
+    lines += table_text(("Item", "Value"), rows)
+
+    section(lines, "2. Pool fill")
+    if len(results.pools) != len(POOLS):
+        failures.append("the pool registers were not read")
+    rows = []
+    for pool, name in enumerate(POOLS):
+        live, free, charged = results.pools.get(pool, (None, None, None))
+        used_sum = sum(results.usage.get((vrf, pool), (0, 0))[0] for vrf in range(NUM_VRF))
+        charged_sum = sum(results.usage.get((vrf, pool), (0, 0))[1] for vrf in range(NUM_VRF))
+        if live is None:
+            rows.append((name, POOL_WORDS[pool], "-", "-", "-", "-", used_sum, charged_sum))
+            continue
+        in_use = POOL_WORDS[pool] - free
+        rows.append(
+            (
+                name,
+                POOL_WORDS[pool],
+                live,
+                free,
+                charged,
+                f"{100.0 * in_use / POOL_WORDS[pool]:.1f}",
+                used_sum,
+                charged_sum,
+            )
+        )
+        # The first LF1 page holds the shared empty segment and belongs to no VRF
+        root_words = 16 if name == "LF1" else 0
+        if used_sum + free + root_words != POOL_WORDS[pool]:
+            failures.append(
+                f"{name}: the VRFs own {used_sum} words and {free} are free, which does not make {POOL_WORDS[pool]}"
+            )
+        if live > used_sum:
+            failures.append(f"POOL_LIVE of {name} reads {live}, above the {used_sum} words the VRFs own")
+        if charged or charged_sum:
+            failures.append(f"{name} still holds charges after the delta buffer drained")
+    lines.append(
+        "The table lists each pool after the load. Size less POOL_FREE gives the fill in percent, and the last "
+        "two columns add up POOL_USAGE over the VRFs."
+    )
+    lines.append("")
+    lines += table_text(
+        ("Pool", "Words", "POOL_LIVE", "POOL_FREE", "POOL_CHARGED", "Fill %", "VRF used", "VRF charged"), rows
+    )
+
+    section(lines, "3. Usage by VRF")
+    if len(results.usage) != NUM_VRF * len(POOLS):
+        failures.append("the POOL_USAGE registers were not all read")
+    per_vrf = Counter(route["vrf"] for index, route in enumerate(routes[:count]) if index not in results.refused)
+    rows = []
+    for vrf in range(NUM_VRF):
+        row = [vrf, per_vrf.get(vrf, 0)]
+        row += [results.usage.get((vrf, pool), ("-", "-"))[0] for pool in range(len(POOLS))]
+        rows.append(tuple(row))
+    lines.append("The table lists the routes and the words in use (POOL_USAGE[15:0]) of each VRF.")
+    lines.append("")
+    lines += table_text(("VRF", "Routes") + POOLS, rows)
+
+    section(lines, "4. Growth")
+    if results.growth:
+        rows = []
+        for answered in sorted(results.growth):
+            row = [answered]
+            for pool in range(len(POOLS)):
+                live, free = results.growth[answered].get(pool, (None, None))
+                row.append("-" if free is None else f"{POOL_WORDS[pool] - free} ({live})")
+            rows.append(tuple(row))
+        lines.append(
+            "The table lists the words in use of each pool (size less POOL_FREE, with POOL_LIVE in parentheses) "
+            "as the statuses came back, while merges were still pending."
+        )
+        lines.append("")
+        lines += table_text(("Statuses",) + POOLS, rows)
+    else:
+        lines.append("No growth samples were taken.")
+
+    section(lines, "5. Lookup sample")
+    tables = build_tables(routes, count, results.refused)
+    mismatches = []
+    for index, vrf, address, hit, nh, length in results.lookups:
+        expected = longest_match(tables[vrf], address)
+        if (hit, nh if hit else 0, length if hit else 0) != expected or (not hit and (nh or length)):
+            mismatches.append((index, vrf, address, expected, (hit, nh, length)))
+    seen = {lookup[0] for lookup in results.lookups}
+    if len(seen) != lookup_count:
+        failures.append(f"{len(seen)} of {lookup_count} lookup results came back")
+    if mismatches:
+        failures.append(f"{len(mismatches)} of {len(results.lookups)} lookups differ from the reference LPM")
+    hits = sum(1 for lookup in results.lookups if lookup[3])
+    lines.append(
+        f"{len(results.lookups)} lookups were checked against a longest-prefix match over the committed routes, "
+        f"{hits} of them hits, and {len(mismatches)} differed."
+    )
+    if mismatches:
+        lines.append("")
+        rows = [
+            (index, vrf, f"{address >> 24}.{address >> 16 & 255}.{address >> 8 & 255}.{address & 255}")
+            + tuple(f"{h}/{n}/{l}" for h, n, l in (expected, seen_result))
+            for index, vrf, address, expected, seen_result in mismatches[:LISTED_MISMATCHES]
+        ]
+        lines += table_text(("Lookup", "VRF", "Address", "Expected hit/nh/len", "Seen hit/nh/len"), rows)
+
+    section(lines, "6. Refused commands")
+    if results.refused:
+        rows = []
+        for index in sorted(results.refused)[:LISTED_MISMATCHES]:
+            route = routes[index]
+            prefix = route["prefix"]
+            rows.append(
+                (
+                    index,
+                    route["vrf"],
+                    f"{prefix >> 24}.{prefix >> 16 & 255}.{prefix >> 8 & 255}.{prefix & 255}/{route['len']}",
+                    STATUS_NAMES.get(results.refused[index], results.refused[index]),
+                )
+            )
+        lines.append(f"{len(results.refused)} commands were refused. The first are listed below.")
+        lines.append("")
+        lines += table_text(("Seq", "VRF", "Prefix", "Status"), rows)
+    else:
+        lines.append("No command was refused.")
+
+    section(lines, "7. Assertion failures")
+    if not arguments.checkers:
+        lines.append("The bound checkers were not compiled into this run.")
+    elif assertion_failures:
+        failures.append(f"{sum(assertion_failures.values())} assertion failures")
+        lines.append("The bound checkers reported the failures below, counted by message.")
+        lines.append("")
+        lines += table_text(
+            ("Count", "Checker message"), [(number, text) for text, number in assertion_failures.most_common()]
+        )
+    else:
+        lines.append("No assertion failed.")
+
+    section(lines, "8. Verdict")
+    fits = results.ended and statuses[0] == count == len(routes) and not results.refused
+    if fits:
+        lines.append(f"All {count} routes of the mix fit the default pools and every status was ok.")
+    else:
+        lines.append(f"The run does not show that all {len(routes)} routes of the mix fit the default pools.")
+    if failures:
+        lines += ["", "The run failed these checks:", ""]
+        lines += [f"* {failure}" for failure in failures]
+    else:
+        lines += ["", "Every other check passed."]
+
+    lines += ["", "Mix", "---", "", arguments.mix.read_text() if arguments.mix.is_file() else "no mix summary"]
+    arguments.out.write_text("\n".join(lines) + "\n")
+    print(f"capacity: report in {arguments.out}")
+    for failure in failures:
+        print(f"capacity: {failure}")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

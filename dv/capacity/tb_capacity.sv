@@ -1,0 +1,476 @@
+// =============================================================================
+// tb_capacity.sv : full-table load of the lpm4 build
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb;
+
+  localparam int unsigned MAX_ROUTES = 65536;
+  localparam int unsigned MAX_LOOKUPS = 65536;
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned NUM_VRF = 16;
+  localparam int unsigned NUM_POOLS = 5;
+  localparam int unsigned VRF_OUTSTANDING = 2;
+  localparam int unsigned TOTAL_OUTSTANDING = 8;
+  localparam int unsigned PROGRESS_STEP = 4096;
+  localparam int unsigned RECLAIM_CYCLES = 1024;
+
+  // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_POOL_USAGE = 16'h0300;
+  localparam logic [15:0] REG_STS_OK = 16'h0540;
+  localparam logic [15:0] REG_STS_QUOTA = 16'h0544;
+  localparam logic [15:0] REG_STS_FULL = 16'h0548;
+  localparam logic [15:0] REG_STS_MALFORMED = 16'h054C;
+  localparam logic [15:0] REG_MERGES = 16'h0550;
+  localparam logic [15:0] REG_DELTA_OCC = 16'h0554;
+  localparam logic [15:0] REG_DELTA_PEAK = 16'h0558;
+  localparam logic [15:0] REG_POOL_FREE = 16'h0560;
+  localparam logic [15:0] REG_POOL_LIVE = 16'h0580;
+  localparam logic [15:0] REG_POOL_CHARGED = 16'h05A0;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [NUM_PORTS-1:0]       lookup_req_valid = '0;
+  logic [NUM_PORTS-1:0]       lookup_req_ready;
+  logic [NUM_PORTS-1:0][ 3:0] lookup_req_vrf = '0;
+  logic [NUM_PORTS-1:0][31:0] lookup_req_addr = '0;
+  logic [NUM_PORTS-1:0][ 7:0] lookup_req_tag = '0;
+  logic [NUM_PORTS-1:0]       lookup_rsp_valid;
+  logic [NUM_PORTS-1:0]       lookup_rsp_hit;
+  logic [NUM_PORTS-1:0][13:0] lookup_rsp_nh;
+  logic [NUM_PORTS-1:0][ 5:0] lookup_rsp_len;
+  logic [NUM_PORTS-1:0][ 7:0] lookup_rsp_tag;
+  logic [NUM_PORTS-1:0]       lookup_credit_return = '0;
+
+  logic                       cmd_tvalid = 1'b0;
+  logic                       cmd_tready;
+  logic [        127:0]       cmd_tdata = '0;
+  logic                       sts_tvalid;
+  logic [         31:0]       sts_tdata;
+  logic                       sts_tlast;
+
+  logic                       apb_psel = 1'b0;
+  logic                       apb_penable = 1'b0;
+  logic                       apb_pwrite = 1'b0;
+  logic [         15:0]       apb_paddr = '0;
+  logic [         31:0]       apb_pwdata = '0;
+  logic [         31:0]       apb_prdata;
+  logic                       apb_pready;
+  logic                       apb_pslverr;
+
+  chn_lpm4_top u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lookup_req_valid    (lookup_req_valid),
+      .lookup_req_ready    (lookup_req_ready),
+      .lookup_req_vrf      (lookup_req_vrf),
+      .lookup_req_addr     (lookup_req_addr),
+      .lookup_req_tag      (lookup_req_tag),
+      .lookup_rsp_valid    (lookup_rsp_valid),
+      .lookup_rsp_hit      (lookup_rsp_hit),
+      .lookup_rsp_nh       (lookup_rsp_nh),
+      .lookup_rsp_len      (lookup_rsp_len),
+      .lookup_rsp_tag      (lookup_rsp_tag),
+      .lookup_credit_return(lookup_credit_return),
+      .cmd_tvalid          (cmd_tvalid),
+      .cmd_tready          (cmd_tready),
+      .cmd_tdata           (cmd_tdata),
+      .cmd_tlast           (1'b1),
+      .sts_tvalid          (sts_tvalid),
+      .sts_tready          (1'b1),
+      .sts_tdata           (sts_tdata),
+      .sts_tlast           (sts_tlast),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (4'hF),
+      .apb_pprot           (3'd0),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Run settings
+  // ---------------------------------------------------------------------------
+
+  logic        [127:0] routes          [ MAX_ROUTES];
+  logic        [ 35:0] lookups         [MAX_LOOKUPS];
+  string               routes_file;
+  string               lookups_file;
+  string               results_file;
+  int unsigned         route_count;
+  int unsigned         lookup_count;
+  int unsigned         occupancy_limit;
+  longint              watchdog_cycles;
+  longint              stall_cycles;
+  int                  results;
+
+  int unsigned         error_limit;
+  bit                  trace;
+
+  int                  passed = 0;
+  int                  failed = 0;
+
+  // A broken build can answer every cycle, so the run stops at the error limit
+  function automatic void fail(input string message);
+    failed++;
+    $error("capacity: %s", message);
+    if (failed >= error_limit) begin
+      $fdisplay(results, "stopped %0d", failed);
+      $fclose(results);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+  endfunction
+
+  task automatic check(input bit condition, input string message);
+    if (condition) passed++;
+    else fail(message);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle count and watchdogs
+  // ---------------------------------------------------------------------------
+
+  longint cycle = 0;
+  longint last_progress = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles || cycle - last_progress > stall_cycles) begin
+      $display("capacity: watchdog at cycle %0d, last progress at cycle %0d", cycle, last_progress);
+      $fdisplay(results, "watchdog %0d %0d", cycle, last_progress);
+      $fflush(results);
+      $error("capacity: watchdog");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB access
+  // ---------------------------------------------------------------------------
+
+  task automatic apb_read(input logic [15:0] address, output logic [31:0] data);
+    @(negedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= address;
+    @(negedge clk);
+    apb_penable <= 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    data = apb_prdata;
+    if (apb_pslverr) fail($sformatf("APB read of 0x%04h answered with an error", address));
+    @(negedge clk);
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command stream
+  // ---------------------------------------------------------------------------
+
+  int unsigned sent = 0;
+  int unsigned answered = 0;
+  int unsigned outstanding_total = 0;
+  int unsigned outstanding           [NUM_VRF];
+  int unsigned status_count          [      4];
+  int unsigned delta_occupancy = 0;
+  bit          loading = 1'b0;
+  longint      load_start;
+  longint      load_end;
+
+  function automatic logic [3:0] route_vrf(input int unsigned index);
+    return routes[index][7:4];
+  endfunction
+
+  function automatic bit may_send(input int unsigned index);
+    logic [3:0] vrf = route_vrf(index);
+    return outstanding[vrf] < VRF_OUTSTANDING && outstanding_total < TOTAL_OUTSTANDING &&
+        delta_occupancy + outstanding_total < occupancy_limit;
+  endfunction
+
+  function automatic void report_refusal(input int unsigned index, input logic [2:0] code);
+    logic [127:0] route = routes[index];
+    $display("capacity: seq %0d (VRF %0d, 0x%08h/%0d) refused with code %0d at cycle %0d", index, route[7:4],
+             route[63:32], route[13:8], code, cycle);
+  endfunction
+
+  // Sent and answered commands
+  always @(posedge clk) begin
+    automatic int unsigned index;
+    automatic logic [2:0] code;
+    if (cmd_tvalid && cmd_tready) begin
+      if (trace) $display("capacity: command seq %0d sent at cycle %0d", cmd_tdata[31:16], cycle);
+      outstanding[route_vrf(sent)]++;
+      outstanding_total++;
+      sent++;
+    end
+    if (sts_tvalid) begin
+      index = sts_tdata[15:0];
+      code  = sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
+      status_count[code]++;
+      if (!sts_tlast) fail($sformatf("status for seq %0d without sts_tlast", index));
+      if (trace) $display("capacity: status seq %0d code %0d at cycle %0d", index, code, cycle);
+      if (index >= sent || outstanding[route_vrf(index)] == 0) begin
+        fail($sformatf("status for seq %0d that has no command outstanding", index));
+      end else begin
+        outstanding[route_vrf(index)]--;
+        outstanding_total--;
+      end
+      if (code != 3'd0) begin
+        $fdisplay(results, "refused %0d %0d %0d", index, code, cycle);
+        if (status_count[1] + status_count[2] + status_count[3] <= 20) report_refusal(index, code);
+      end
+      answered++;
+      last_progress <= cycle;
+      if (answered % PROGRESS_STEP == 0) begin
+        $display("capacity: %0d statuses at cycle %0d, delta occupancy %0d", answered, cycle, delta_occupancy);
+        $fflush();
+        $fflush(results);
+      end
+    end
+  end
+
+  task automatic send_commands();
+    for (int unsigned index = 0; index < route_count; index++) begin
+      @(negedge clk);
+      if (!may_send(index)) begin
+        cmd_tvalid <= 1'b0;
+        do @(negedge clk); while (!may_send(index));
+      end
+      cmd_tvalid <= 1'b1;
+      cmd_tdata  <= routes[index];
+      do @(posedge clk); while (!cmd_tready);
+    end
+    @(negedge clk);
+    cmd_tvalid <= 1'b0;
+  endtask
+
+  // Fill of every pool, written as a growth curve while loading
+  task automatic log_pool_fill(input int unsigned routes_answered);
+    logic [31:0] live;
+    logic [31:0] free;
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      apb_read(REG_POOL_LIVE + 16'(4 * pool), live);
+      apb_read(REG_POOL_FREE + 16'(4 * pool), free);
+      $fdisplay(results, "growth %0d %0d %0d %0d", routes_answered, pool, live[16:0], free[16:0]);
+    end
+  endtask
+
+  task automatic poll_occupancy();
+    logic [31:0] value;
+    int unsigned growth_step = route_count >= 16 ? route_count / 16 : 1;
+    int unsigned next_growth = growth_step;
+    while (loading) begin
+      apb_read(REG_DELTA_OCC, value);
+      delta_occupancy = value[8:0];
+      if (answered >= next_growth) begin
+        log_pool_fill(answered);
+        next_growth += growth_step;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lookup sample
+  // ---------------------------------------------------------------------------
+
+  int unsigned lookups_issued  [NUM_PORTS];
+  int unsigned lookups_returned[NUM_PORTS];
+
+  function automatic int unsigned lookup_index(input int port, input int unsigned order);
+    return order * NUM_PORTS + port;
+  endfunction
+
+  function automatic int unsigned port_share(input int port);
+    return (lookup_count + NUM_PORTS - 1 - port) / NUM_PORTS;
+  endfunction
+
+  always @(posedge clk) begin
+    automatic int unsigned index;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lookup_credit_return[port] <= lookup_rsp_valid[port];
+      if (lookup_rsp_valid[port]) begin
+        index = lookup_index(port, lookups_returned[port]);
+        if (lookup_rsp_tag[port] != 8'(lookups_returned[port]))
+          fail($sformatf("port %0d result %0d carries tag %0d", port, lookups_returned[port], lookup_rsp_tag[port]));
+        $fdisplay(results, "lookup %0d %0d %08h %0d %0d %0d", index, lookups[index][35:32], lookups[index][31:0],
+                  lookup_rsp_hit[port], lookup_rsp_nh[port], lookup_rsp_len[port]);
+        lookups_returned[port]++;
+        last_progress <= cycle;
+      end
+    end
+  end
+
+  task automatic send_lookups(input int port);
+    for (int unsigned order = 0; order < port_share(port); order++) begin
+      @(negedge clk);
+      lookup_req_valid[port] <= 1'b1;
+      lookup_req_vrf[port]   <= lookups[lookup_index(port, order)][35:32];
+      lookup_req_addr[port]  <= lookups[lookup_index(port, order)][31:0];
+      lookup_req_tag[port]   <= 8'(order);
+      do @(posedge clk); while (!lookup_req_ready[port]);
+      lookups_issued[port]++;
+    end
+    @(negedge clk);
+    lookup_req_valid[port] <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Report
+  // ---------------------------------------------------------------------------
+
+  task automatic report_pools();
+    logic [31:0] value;
+    logic [31:0] free;
+    logic [31:0] charged;
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      apb_read(REG_POOL_LIVE + 16'(4 * pool), value);
+      apb_read(REG_POOL_FREE + 16'(4 * pool), free);
+      apb_read(REG_POOL_CHARGED + 16'(4 * pool), charged);
+      $fdisplay(results, "pool %0d %0d %0d %0d", pool, value[16:0], free[16:0], charged[16:0]);
+    end
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        apb_read(REG_POOL_USAGE + 16'(32 * vrf + 4 * pool), value);
+        $fdisplay(results, "usage %0d %0d %0d %0d", vrf, pool, value[15:0], value[31:16]);
+      end
+    end
+  endtask
+
+  task automatic report_counter(input string name, input logic [15:0] address, output logic [31:0] value);
+    apb_read(address, value);
+    $fdisplay(results, "counter %s %0d", name, value);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    logic   [31:0] value;
+    logic   [31:0] ok_count;
+    logic   [31:0] merges;
+    longint        drain_start;
+
+    if (!$value$plusargs("routes=%s", routes_file)) $fatal(1, "capacity: +routes= is missing");
+    if (!$value$plusargs("lookups=%s", lookups_file)) $fatal(1, "capacity: +lookups= is missing");
+    if (!$value$plusargs("results=%s", results_file)) $fatal(1, "capacity: +results= is missing");
+    if (!$value$plusargs("count=%d", route_count)) route_count = MAX_ROUTES;
+    if (!$value$plusargs("lookup_count=%d", lookup_count)) lookup_count = 8192;
+    if (!$value$plusargs("occupancy=%d", occupancy_limit)) occupancy_limit = 32;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000_000;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 2_000_000;
+    if (!$value$plusargs("errors=%d", error_limit)) error_limit = 20;
+    trace = $test$plusargs("trace");
+    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS) $fatal(1, "capacity: counts above the arrays");
+
+    for (int index = 0; index < MAX_ROUTES; index++) routes[index] = 'x;
+    for (int index = 0; index < MAX_LOOKUPS; index++) lookups[index] = 'x;
+    $readmemh(routes_file, routes, 0, route_count - 1);
+    $readmemh(lookups_file, lookups, 0, lookup_count - 1);
+    for (int index = 0; index < route_count; index++)
+    if ($isunknown(routes[index])) $fatal(1, "capacity: %s has fewer than %0d routes", routes_file, route_count);
+    for (int index = 0; index < lookup_count; index++)
+    if ($isunknown(lookups[index])) $fatal(1, "capacity: %s has fewer than %0d lookups", lookups_file, lookup_count);
+    results = $fopen(results_file, "w");
+    if (results == 0) $fatal(1, "capacity: cannot write %s", results_file);
+    $fdisplay(results, "start %0d %0d %0d", route_count, lookup_count, occupancy_limit);
+
+    // Reset and initialization
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    do apb_read(REG_STATUS, value); while (!value[0]);
+    $fdisplay(results, "cycles init %0d", cycle);
+    $display("capacity: initialized at cycle %0d", cycle);
+    repeat (2) @(posedge clk);
+    check(cmd_tready === 1'b1, "cmd_tready low two cycles after initialization");
+
+    // Full table load
+    load_start    = cycle;
+    last_progress = cycle;
+    loading       = 1'b1;
+    fork
+      poll_occupancy();
+      begin
+        send_commands();
+        wait (answered == route_count);
+        load_end = cycle;
+        loading  = 1'b0;
+      end
+    join
+    $fdisplay(results, "cycles load %0d", load_end - load_start);
+    $fdisplay(results, "statuses %0d %0d %0d %0d", status_count[0], status_count[1], status_count[2], status_count[3]);
+    $display("capacity: %0d commands answered in %0d cycles", answered, load_end - load_start);
+    check(status_count[0] == route_count, $sformatf(
+          "%0d of %0d commands ok (quota %0d, full %0d, malformed %0d)",
+          status_count[0],
+          route_count,
+          status_count[1],
+          status_count[2],
+          status_count[3]
+          ));
+
+    // Merge engine drains the delta buffer
+    drain_start = cycle;
+    do begin
+      repeat (64) @(negedge clk);
+      apb_read(REG_DELTA_OCC, value);
+      last_progress = cycle;
+    end while (value[8:0] != 0 && cycle - drain_start < stall_cycles);
+    $fdisplay(results, "cycles drain %0d", cycle - drain_start);
+    check(value[8:0] == 0, $sformatf("delta buffer holds %0d entries after the drain", value[8:0]));
+
+    // Replaced blocks return to the free lists some cycles after the last retirement
+    repeat (RECLAIM_CYCLES) @(negedge clk);
+
+    // Fill and counters
+    report_pools();
+    report_counter("STS_OK", REG_STS_OK, ok_count);
+    report_counter("STS_QUOTA", REG_STS_QUOTA, value);
+    report_counter("STS_FULL", REG_STS_FULL, value);
+    report_counter("STS_MALFORMED", REG_STS_MALFORMED, value);
+    report_counter("MERGES", REG_MERGES, merges);
+    report_counter("DELTA_PEAK", REG_DELTA_PEAK, value);
+    check(ok_count == status_count[0], $sformatf("STS_OK reads %0d, %0d ok statuses seen", ok_count, status_count[0]));
+    check(merges == status_count[0], $sformatf("MERGES reads %0d after %0d ok adds", merges, status_count[0]));
+
+    // Lookup sample against the loaded table
+    last_progress = cycle;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      fork
+        send_lookups(port_number);
+      join_none
+    end
+    wait fork;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      wait (lookups_returned[port_number] == port_share(port_number));
+    end
+    check(1'b1, "lookup sample returned");
+
+    $fdisplay(results, "cycles total %0d", cycle);
+    $fdisplay(results, "end");
+    $fclose(results);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/lpm4.f
+-f rtl/sim.f
+dv/capacity/tb_capacity.sv
