@@ -1,0 +1,11 @@
+// =============================================================================
+// waivers.vlt : Verilator lint waivers, one reason each
+// =============================================================================
+
+`verilator_config
+
+// The package serves both builds and the testbenches, so each build leaves some constants unread
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/chn_pkg.sv"
+
+// The first synchronizer stage takes rst_n at its clear and a constant at its data input
+lint_off -rule SYNCASYNCNET -file "*rtl/common/chn_reset_sync.sv"

@@ -1,0 +1,41 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check_layout.py : routed layout sign-off figures
+# =============================================================================
+
+import json
+import sys
+from pathlib import Path
+
+CHECKS = [
+    ("5_2_route.json", "detailedroute__route__drc_errors", "router DRC violations", lambda value: value == 0),
+    ("5_2_route.json", "detailedroute__antenna__violating__nets", "antenna violating nets", lambda value: value == 0),
+    ("6_report.json", "finish__timing__setup__ws", "worst setup slack (ps)", lambda value: value >= 0),
+    ("6_report.json", "finish__timing__hold__ws", "worst hold slack (ps)", lambda value: value >= 0),
+    ("6_report.json", "finish__timing__drv__setup_violation_count", "setup violations", lambda value: value == 0),
+    ("6_report.json", "finish__timing__drv__hold_violation_count", "hold violations", lambda value: value == 0),
+]
+
+
+def main():
+    work = Path(sys.argv[1])
+    logs = sorted(work.glob("logs/*/*/base"))
+    if len(logs) != 1:
+        print(f"check_layout: expected one log folder under {work}/logs, found {len(logs)}")
+        return 1
+    failed = 0
+    for file_name, key, label, accept in CHECKS:
+        path = logs[0] / file_name
+        metrics = json.loads(path.read_text()) if path.is_file() else {}
+        if key not in metrics:
+            print(f"FAIL {label}: {key} missing from {path}")
+            failed += 1
+            continue
+        ok = accept(metrics[key])
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'} {label}: {metrics[key]}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

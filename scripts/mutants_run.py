@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants_run.py : runs each mutant against its catching test
+# =============================================================================
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+COLUMNS = ["id", "file", "line", "old", "new", "test"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "scripts", "tests", "formal", "model"]
+SUMMARY_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+MAX_WAIVED = 2
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        raise SystemExit(f"mutants_run: {path} does not start with the header {' '.join(COLUMNS)}")
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def read_waivers(path):
+    waivers = {}
+    for line in path.read_text().splitlines():
+        fields = line.strip().split(None, 1)
+        if len(fields) == 2 and fields[0].startswith("mutant."):
+            waivers[fields[0].split(".", 1)[1]] = fields[1]
+    return waivers
+
+
+def make(tree, *targets, timeout=None, environment=None):
+    command = ["make", "--no-print-directory", "-C", str(tree), *targets]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, env=environment)
+    except subprocess.TimeoutExpired:
+        return None, ""
+    return result.returncode, result.stdout + result.stderr
+
+
+def copy_tree(tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for name in COPIED:
+        source = Path(name)
+        if source.is_dir():
+            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
+        elif source.is_file():
+            shutil.copy2(source, tree / name)
+
+
+def apply(tree, row):
+    path = tree / row["file"]
+    if not path.is_file():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_unit_bench(tree, bench, timeout):
+    code, output = make(tree, f"unit-build-{bench}")
+    if code != 0:
+        return "no-build", output
+    log = tree / "build/test/unit" / f"{bench}.log"
+    code, _ = make(tree, f"build/test/unit/{bench}.log", timeout=timeout)
+    if code is None:
+        return "timeout", ""
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    exit_code = (log.with_suffix(".rc")).read_text().strip() if log.with_suffix(".rc").is_file() else "?"
+    summaries = SUMMARY_LINE.findall(text)
+    if exit_code == "0" and summaries and int(summaries[-1][1]) == 0:
+        return "survived", text
+    return "killed", text
+
+
+def run_top_test(tree, test, timeout):
+    # One cocotb test of one build, named <build>.<test> as in its results file
+    build, name = test.split(".", 1)
+    run = Path("build/cocotb") / build / name
+    code, output = make(tree, str(run / "results.xml"), timeout=timeout)
+    if code is None:
+        return "timeout", ""
+    rc_path = tree / run / "sim.rc"
+    results = tree / run / "results.xml"
+    exit_code = rc_path.read_text().strip() if rc_path.is_file() else "?"
+    log = tree / run / "sim.log"
+    output += log.read_text(errors="replace") if log.is_file() else ""
+    if exit_code == "124":
+        return "timeout", output
+    if not results.is_file():
+        return "no-result", output
+    cases = [case for case in ElementTree.parse(results).getroot().iter("testcase") if case.get("name") == name]
+    if not cases:
+        return "no-result", f"{test} did not run\n{output}"
+    # A failed assertion in the design ends the simulation with exit code 1 and the test passed
+    if exit_code != "0" or any(child.tag in ("failure", "error") for case in cases for child in case):
+        return "killed", output
+    return "survived", output
+
+
+def run_proof(tree, row, timeout):
+    # The job names the unchanged sources as @GOLD@ and the mutated copy as @GATE@
+    job = Path("dv/mutants/equiv") / f"{row['id']}.eqy"
+    if not job.is_file():
+        return "no-proof", f"{job} is missing"
+    text = job.read_text().replace("@GOLD@", str(Path.cwd().resolve())).replace("@GATE@", str(tree))
+    resolved = tree / f"mutant_{row['id']}.eqy"
+    resolved.write_text(text)
+    command = ["eqy", "-f", str(resolved), "-d", str(tree / "equiv")]
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=tree)
+    except subprocess.TimeoutExpired:
+        return "timeout", ""
+    output = result.stdout + result.stderr
+    status = tree / "equiv" / "status"
+    if result.returncode == 0 and status.is_file() and status.read_text().split()[:1] == ["PASS"]:
+        return "equivalent", output
+    return "not-proved", output
+
+
+def run_row(row, work, timeout):
+    tree = work / row["id"]
+    copy_tree(tree)
+    if not apply(tree, row):
+        return row, "line-gone"
+    if row["test"].startswith("unit."):
+        status, output = run_unit_bench(tree, row["test"].split(".", 1)[1], timeout)
+    elif row["test"] == "equiv":
+        status, output = run_proof(tree, row, timeout)
+    else:
+        status, output = run_top_test(tree, row["test"], timeout)
+    (work / f"{row['id']}.log").write_text(output)
+    if status in ("killed", "survived", "equivalent"):
+        shutil.rmtree(tree)
+    return row, status
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, required=True)
+    parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--known", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one test")
+    parser.add_argument("--units", nargs="*", help="only rows in rtl/<unit>/")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    if args.units:
+        rows = [row for row in rows if Path(row["file"]).parts[1] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants_run: no rows to run")
+        return 1
+    waivers = read_waivers(args.known)
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(lambda row: run_row(row, args.work.resolve(), args.timeout), rows))
+
+    counts = {}
+    failures = 0
+    report = ["\t".join(["id", "file", "line", "test", "status"])]
+    for row, status in outcomes:
+        if status == "survived" and row["id"] in waivers:
+            status = f"waived: {waivers[row['id']]}"
+        elif status not in ("killed", "equivalent"):
+            failures += 1
+        counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
+        report.append("\t".join([row["id"], row["file"], row["line"], row["test"], status]))
+        print(f"{row['id']:>3} {status:<10} {row['test']:<16} {row['file']}:{row['line']}")
+    (args.work / "report.tsv").write_text("\n".join(report) + "\n")
+
+    if counts.get("waived", 0) > MAX_WAIVED:
+        print(f"mutants_run: {counts['waived']} survivors are waived, at most {MAX_WAIVED} may be")
+        failures += 1
+    print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
