@@ -1,0 +1,68 @@
+# =============================================================================
+# capacity.mk : full-table capacity run of the lpm4 build
+# =============================================================================
+
+# Outside CI. Included by the main Makefile, or run on its own with
+# `make -f tools/capacity.mk capacity`.
+
+BUILD     ?= build
+NPROC     ?= $(shell nproc)
+PYTHON    ?= python3
+SIMULATOR ?= poppy
+
+CAPACITY_DIR       := $(BUILD)/capacity
+CAPACITY_MODEL     := $(CAPACITY_DIR)/model
+CAPACITY_RUN       := $(CAPACITY_DIR)/run
+CAPACITY_ROUTES    ?= 65536
+CAPACITY_LOOKUPS   ?= 8192
+CAPACITY_OCCUPANCY ?= 32
+CAPACITY_TIMEOUT   ?= 10800
+CAPACITY_CHECKERS  ?= 0
+
+# The compiled model stops at its first failed assertion unless its error
+# limit is raised, so the checkers' failures are counted over the whole run.
+CAPACITY_FILES := $(if $(filter 1,$(CAPACITY_CHECKERS)),dv/capacity/tb_chk.f,dv/capacity/tb.f)
+CAPACITY_FLAGS := --binary --timing -O3 --top-module tb -Wno-fatal -Wno-lint -Wno-style \
+                  $(if $(filter 1,$(CAPACITY_CHECKERS)),--assert)
+
+# A failed assertion as either form of the simulator reports it
+CAPACITY_ASSERTION := ^(?:ERROR: |\[\d+\] %Error: )(\S*chk\S*:\d+: .*)$$
+
+CAPACITY_ARGS = +routes=$(CAPACITY_RUN)/routes.hex +lookups=$(CAPACITY_RUN)/lookups.hex \
+                +results=$(CAPACITY_RUN)/results.txt +count=$(CAPACITY_ROUTES) \
+                +lookup_count=$(CAPACITY_LOOKUPS) +occupancy=$(CAPACITY_OCCUPANCY) \
+                $(if $(filter 1,$(CAPACITY_CHECKERS)),+verilator+error+limit+1000000)
+
+.PHONY: capacity capacity-model
+
+# -----------------------------------------------------------------------------
+# Compiled model
+# -----------------------------------------------------------------------------
+
+# Four-state simulation of the same bench ran at less than half this speed.
+capacity-model:
+	@rm -rf $(CAPACITY_MODEL)
+	@mkdir -p $(CAPACITY_MODEL)
+	@echo "capacity: compiling $(CAPACITY_FILES)"
+	@$(SIMULATOR) verilate $(CAPACITY_FLAGS) -Mdir $(CAPACITY_MODEL) -f $(CAPACITY_FILES) \
+	  --build-jobs $(NPROC) > $(CAPACITY_DIR)/compile.log 2>&1 \
+	  || { tail -30 $(CAPACITY_DIR)/compile.log; echo "capacity: the model does not compile"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Run and report
+# -----------------------------------------------------------------------------
+
+# The report step reads whatever the run left, and its exit code decides.
+capacity: capacity-model
+	@rm -rf $(CAPACITY_RUN) $(CAPACITY_DIR)/report.txt
+	@mkdir -p $(CAPACITY_RUN)
+	$(PYTHON) dv/capacity/gen_mix.py --out $(CAPACITY_RUN) --loaded $(CAPACITY_ROUTES) --lookups $(CAPACITY_LOOKUPS)
+	@echo "capacity: $(CAPACITY_ROUTES) routes, log in $(CAPACITY_RUN)/sim.log"
+	@start=$$(date +%s); \
+	timeout $(CAPACITY_TIMEOUT) $(CAPACITY_MODEL)/Vtb $(CAPACITY_ARGS) > $(CAPACITY_RUN)/sim.log 2>&1; \
+	echo $$? > $(CAPACITY_RUN)/sim.rc; \
+	echo $$(( $$(date +%s) - start )) > $(CAPACITY_RUN)/seconds
+	$(PYTHON) dv/capacity/report.py --routes $(CAPACITY_RUN)/routes.hex --results $(CAPACITY_RUN)/results.txt \
+	  --log $(CAPACITY_RUN)/sim.log --rc $(CAPACITY_RUN)/sim.rc --seconds $(CAPACITY_RUN)/seconds \
+	  --mix $(CAPACITY_RUN)/mix.txt --checkers $(CAPACITY_CHECKERS) \
+	  --assertion-pattern '$(CAPACITY_ASSERTION)' --out $(CAPACITY_DIR)/report.txt

@@ -1,0 +1,125 @@
+# =============================================================================
+# cocotb.mk : top-level cocotb suite on poppy and on Verilator
+# =============================================================================
+
+# Included by the main Makefile after BUILD, NPROC, PYTHON and REDUCED_PARAMS.
+# Every test runs in its own simulation, so the suite spreads over the cores,
+# and the results of one build are merged into build/cocotb/<build>/results.xml.
+# A failed cocotb test still exits 0, while a failed assertion in the design
+# exits 1 with the test passed, so the merge step reads both the results file
+# and the exit code. A crash, a time-out or a missing file is a failure.
+
+COCOTB_DIR        := $(BUILD)/cocotb
+COCOTB_PYTHON     := $(shell cocotb-config --python-bin 2>/dev/null)
+COCOTB_LIB_DIR    := $(shell cocotb-config --lib-dir 2>/dev/null)
+COCOTB_VPI        := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+COCOTB_SHARE      := $(shell cocotb-config --share 2>/dev/null)
+COCOTB_LIBPYTHON  := $(shell cocotb-config --libpython 2>/dev/null)
+COCOTB_ENTRY      := $(shell cd / && $(COCOTB_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+COCOTB_SEED       ?= 1
+COCOTB_TIMEOUT    ?= 1500
+COCOTB_RANDOM_STATE ?= --two-state=random:7 --two-state-module chn_lpm_core
+COCOTB_PARAMS     := $(REDUCED_PARAMS)
+
+COCOTB_TESTS_lpm4 := test_init_registers test_small_table test_churn test_command_errors \
+                     test_default_route_under_load test_host_churn_under_slash8 test_delete_with_specifics \
+                     test_siblings test_modify_pending test_covering_change test_quota_while_other_updates \
+                     test_reset_mid_traffic test_reset_first_cycle test_lookup_share test_fairness \
+                     test_update_latency test_delete_during_merge test_pool_fill_and_drain \
+                     test_short_route_quota test_short_prefix_latency test_fallback_after_refusal \
+                     test_delete_shadow test_pool_limit_full test_vrf_enable_under_load \
+                     test_mc_lock test_mc_withdraw test_mc_back_to_back test_mc_default_fallback_late \
+                     test_mc_default_fallback test_mc_dense_modify test_mc_reuse test_mc_retire_edge
+COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_default_route_under_load \
+                     test_reset_mid_traffic test_reset_first_cycle test_rpf_modes test_lookup_share \
+                     test_fairness test_rpf_table_init
+
+# Tests run again from a random start state of every flop and memory
+COCOTB_RANDOM_INIT_TESTS := test_small_table test_reset_first_cycle
+
+COCOTB_FILES_lpm4 := -f rtl/lpm4.f -f rtl/sim.f
+COCOTB_FILES_rpf2 := -f rtl/rpf2.f -f rtl/sim.f
+
+COCOTB_ENV = COCOTB_TOPLEVEL=chn_$(1)_top COCOTB_TEST_MODULES=test_$(1) COCOTB_TEST_FILTER='\.$(2)\Z' \
+             COCOTB_RANDOM_SEED=$(COCOTB_SEED) COCOTB_RESULTS_FILE=$(3) COCOTB_ANSI_OUTPUT=0 \
+             PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' \
+             PYTHONPATH=dv/cocotb:dv/model:dv/tests/cases PYTHONDONTWRITEBYTECODE=1 CHN_BUILD=$(1)
+
+COCOTB_RESULTS  += $(COCOTB_DIR)/lpm4/results.xml $(COCOTB_DIR)/rpf2/results.xml
+COVERAGE_DATA   += $(foreach test,$(COCOTB_TESTS_lpm4),$(COCOTB_DIR)/verilator_lpm4/$(test)/coverage.dat) \
+                   $(foreach test,$(COCOTB_TESTS_rpf2),$(COCOTB_DIR)/verilator_rpf2/$(test)/coverage.dat)
+
+.PHONY: cocotb cocotb-lpm4 cocotb-rpf2 cocotb-verilator-lpm4 cocotb-verilator-rpf2
+
+cocotb: cocotb-lpm4 cocotb-rpf2
+
+cocotb-lpm4: $(COCOTB_DIR)/lpm4/results.xml
+cocotb-rpf2: $(COCOTB_DIR)/rpf2/results.xml
+
+# -----------------------------------------------------------------------------
+# Simulator runs
+# -----------------------------------------------------------------------------
+
+# $(1) build
+define cocotb_build
+$(COCOTB_DIR)/$(1)/results.xml: FORCE
+	@rm -rf $(COCOTB_DIR)/$(1)
+	@mkdir -p $(COCOTB_DIR)/$(1)
+	@$$(MAKE) --no-print-directory -k -j$(NPROC) \
+	  $(foreach test,$(COCOTB_TESTS_$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
+	  $(foreach test,$(COCOTB_RANDOM_INIT_TESTS),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
+	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
+	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
+	  $(foreach test,$(COCOTB_RANDOM_INIT_TESTS),$(test)[random_init]=$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml)
+
+$(COCOTB_DIR)/$(1)/random_init/%/results.xml: FORCE
+	@mkdir -p $$(@D)
+	@echo "cocotb: $(1) $$* from a random start state"
+	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS)) \
+	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) $(COCOTB_RANDOM_STATE) \
+	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
+
+$(COCOTB_DIR)/$(1)/%/results.xml: FORCE
+	@mkdir -p $$(@D)
+	@echo "cocotb: $(1) $$*"
+	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS)) \
+	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) \
+	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
+endef
+
+$(foreach build,lpm4 rpf2,$(eval $(call cocotb_build,$(build))))
+
+# -----------------------------------------------------------------------------
+# Verilator runs for line and branch coverage
+# -----------------------------------------------------------------------------
+
+COCOTB_VERILATOR_ARGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+                         --coverage-line --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style \
+                         -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator"
+
+# $(1) build
+define cocotb_verilator
+$(COCOTB_DIR)/verilator_$(1)/model/Vtop: $(wildcard rtl/*/*.sv) $(wildcard rtl/*.f) $(wildcard rtl/*/*.f)
+	@rm -rf $$(@D)
+	@mkdir -p $$(@D)
+	$(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top $(COCOTB_VERILATOR_ARGS) \
+	  $(addprefix -G,$(COCOTB_PARAMS)) $(COCOTB_FILES_$(1)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  > $$(@D)/verilate.log 2>&1 || { tail -30 $$(@D)/verilate.log; exit 1; }
+	$(MAKE) --no-print-directory -j$(NPROC) -C $$(@D) -f Vtop.mk > $$(@D)/compile.log 2>&1 \
+	  || { tail -30 $$(@D)/compile.log; exit 1; }
+
+$(COCOTB_DIR)/verilator_$(1)/%/coverage.dat: $(COCOTB_DIR)/verilator_$(1)/model/Vtop FORCE
+	@mkdir -p $$(@D)
+	@echo "cocotb: $(1) $$* on Verilator"
+	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$(@D))/results.xml) timeout $(COCOTB_TIMEOUT) \
+	  $$< +verilator+coverage+file+$$@ > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
+	@test -f $$@ || { echo "cocotb: $(1) $$* on Verilator wrote no coverage"; exit 1; }
+
+cocotb-verilator-$(1): $(foreach test,$(COCOTB_TESTS_$(1)),$(COCOTB_DIR)/verilator_$(1)/$(test)/coverage.dat)
+	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $(COCOTB_DIR)/verilator_$(1)/results.xml \
+	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/verilator_$(1)/$(test)/results.xml)
+endef
+
+$(foreach build,lpm4 rpf2,$(eval $(call cocotb_verilator,$(build))))

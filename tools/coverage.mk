@@ -1,0 +1,124 @@
+# =============================================================================
+# coverage.mk : line and branch coverage runs on Verilator
+# =============================================================================
+
+# Included by the main Makefile after tools/cocotb.mk and ahead of its
+# coverage rule, which summarizes COVERAGE_DATA and checks it against the goal.
+# That file holds the RTL points alone, after the exclusions.
+
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_MERGED     := $(COVERAGE_DIR)/merged.dat
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_TIMEOUT    ?= 1500
+
+# The alloc and merge benches stay on the simulator. Verilator's front end
+# took 4 to 13 minutes on the alloc bench and did not finish the merge bench
+# in 27, and the suite already reaches every point that the alloc bench does.
+COVERAGE_UNITS := $(filter-out alloc merge,$(UNIT_BENCHES))
+
+# A failed assertion or $error would end the run at its first failure and
+# leave the rest of the stimulus uncounted. Pass and fail are judged by the
+# test target, so the runs here go on past every failure.
+COVERAGE_RUN_ARGS := +verilator+error+limit+1000000
+
+COVERAGE_UNIT_ARGS  := --binary --timing --assert --coverage-line --coverage-user --top-module tb \
+                       -Wno-fatal -Wno-lint -Wno-style
+COVERAGE_BUILD_JOBS ?= 4
+
+COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
+
+COVERAGE_COCOTB_RUNS := $(foreach build,lpm4 rpf2,$(foreach test,$(COCOTB_TESTS_$(build)),cocotb/$(build)/$(test)))
+COVERAGE_UNIT_RUNS   := $(COVERAGE_UNITS:%=unit/%)
+COVERAGE_RUNS        := $(COVERAGE_COCOTB_RUNS) $(COVERAGE_UNIT_RUNS)
+COVERAGE_RUN_DATA    := $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/coverage.dat)
+
+# New runs start first, then the rest from the slowest of the last time
+COVERAGE_DURATIONS := $(COVERAGE_DIR)/durations.txt
+COVERAGE_SLOWEST   := $(filter $(COVERAGE_RUNS),$(shell cut -d' ' -f2 $(COVERAGE_DURATIONS) 2>/dev/null))
+COVERAGE_ORDER     := $(filter-out $(COVERAGE_SLOWEST),$(COVERAGE_RUNS)) $(COVERAGE_SLOWEST)
+
+# The main Makefile's coverage rule summarizes this file and checks the goal
+COVERAGE_DATA := $(COVERAGE_DIR)/rtl.dat
+
+.PHONY: coverage-models coverage-runs
+
+# -----------------------------------------------------------------------------
+# cocotb suite
+# -----------------------------------------------------------------------------
+
+# $(1) build
+define coverage_cocotb
+$(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
+	@rm -rf $$(@D)
+	@mkdir -p $$(@D)
+	@echo "coverage: compiling the $(1) model"
+	@$(VERILATOR) -cc --exe --build -j $(COVERAGE_BUILD_JOBS) -Mdir $$(@D) --top-module chn_$(1)_top \
+	  $(COCOTB_VERILATOR_ARGS) $(addprefix -G,$(COCOTB_PARAMS)) $(COCOTB_FILES_$(1)) \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
+
+$(COVERAGE_DIR)/cocotb/$(1)/%/coverage.dat: $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop FORCE
+	@rm -rf $$(@D)
+	@mkdir -p $$(@D)
+	@echo "coverage: $(1) $$*"
+	@start=$$$$(date +%s); \
+	$(call COCOTB_ENV,$(1),$$*,$$(abspath $$(@D))/results.xml) timeout $(COVERAGE_TIMEOUT) \
+	  $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc; \
+	echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/seconds
+	@test -f $$@ || { echo "coverage: $(1) $$* wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
+endef
+
+$(foreach build,lpm4 rpf2,$(eval $(call coverage_cocotb,$(build))))
+
+# -----------------------------------------------------------------------------
+# Unit benches
+# -----------------------------------------------------------------------------
+
+# $(1) unit
+define coverage_unit
+$(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)/*)
+	@rm -rf $$(@D)
+	@mkdir -p $$(@D)
+	@echo "coverage: compiling the $(1) bench"
+	@$(VERILATOR) $(COVERAGE_UNIT_ARGS) -j $(COVERAGE_BUILD_JOBS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
+	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
+
+$(COVERAGE_DIR)/unit/$(1)/coverage.dat: $(COVERAGE_DIR)/unit/$(1)/model/Vtb FORCE
+	@rm -f $$@ $$(@D)/sim.log $$(@D)/sim.rc $$(@D)/seconds
+	@echo "coverage: unit $(1)"
+	@start=$$$$(date +%s); \
+	timeout $(COVERAGE_TIMEOUT) $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) \
+	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc; \
+	echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/seconds
+	@test -f $$@ || { echo "coverage: unit $(1) wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
+endef
+
+$(foreach unit,$(COVERAGE_UNITS),$(eval $(call coverage_unit,$(unit))))
+
+# -----------------------------------------------------------------------------
+# Merge and report
+# -----------------------------------------------------------------------------
+
+coverage-models: $(foreach build,lpm4 rpf2,$(COVERAGE_DIR)/cocotb/$(build)/model/Vtop) \
+                 $(foreach unit,$(COVERAGE_UNITS),$(COVERAGE_DIR)/unit/$(unit)/model/Vtb)
+
+coverage-runs: $(COVERAGE_ORDER:%=$(COVERAGE_DIR)/%/coverage.dat)
+
+# The models come first, so that the runs start in the order given. Every run
+# is tried before a missing data file stops the target.
+$(COVERAGE_MERGED): FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) coverage-models \
+	  && $(MAKE) --no-print-directory -k -j$(NPROC) coverage-runs || status=1; \
+	for run in $(COVERAGE_RUNS); do \
+	  echo "$$(cat $(COVERAGE_DIR)/$$run/seconds 2>/dev/null || echo 0) $$run"; \
+	done | sort -rn > $(COVERAGE_DURATIONS); \
+	exit $$status
+	@$(VERILATOR_COVERAGE) --write $@ $(COVERAGE_RUN_DATA) > $(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: the data does not merge"; exit 1; }
+
+$(COVERAGE_DATA): $(COVERAGE_MERGED) $(COVERAGE_EXCLUSIONS)
+	@$(PYTHON) dv/coverage/report.py --data $< --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
+	  --report $(COVERAGE_DIR)/report.txt --out $@ $(foreach run,$(COVERAGE_RUNS),--run $(run)=$(COVERAGE_DIR)/$(run))
