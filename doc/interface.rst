@@ -426,9 +426,8 @@ commands commit.
 
 Each VRF has a minimum and a maximum in each of the five pools, set in
 POOL_LIMIT and counted in words. An add or modify reserves a charge when it is
-decided, the worst-case growth of one add in each pool rounded up to whole
-pages, and holds it until its delta entry retires. The charge depends on the
-prefix length as listed below.
+decided, the worst-case growth of one add in each pool, and holds it until its
+delta entry retires. The charge depends on the prefix length as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -445,30 +444,30 @@ prefix length as listed below.
      - 0
      - 0
      - 0
-   * - 1 to 6
+   * - 1 to 9
      - 2^(10−len)
      - 0
      - 0
      - 0
      - 0
-   * - 7 to 16
-     - 16
+   * - 10 to 16
+     - 8
      - 0
      - 0
      - 0
      - 0
    * - 17 to 24
-     - 16
+     - 8
      - 4
-     - 64
+     - 32
      - 0
      - 0
    * - 25 to 32
-     - 16
+     - 8
      - 4
-     - 64
+     - 32
      - 4
-     - 64
+     - 32
 
 An add or modify whose key already has a pending entry that holds a charge
 reserves nothing new. The command is refused with quota when, in some pool, the

@@ -308,22 +308,22 @@ package chn_pkg;
   // Helpers
   // ===========================================================================
 
-  // Words an add may grow each pool by, in whole pages, held from commit until retirement
+  // Words an add may grow each pool by, held from commit until retirement
   function automatic pool_words_t add_charge(input logic [LEN_W-1:0] len);
     pool_words_t charge;
     charge = '0;
-    if (len >= 6'd1 && len <= 6'd6) begin
+    if (len >= 6'd1 && len <= 6'd9) begin
       charge[POOL_LF1] = WORDS_W'(1) << (6'd10 - len);
-    end else if (len >= 6'd7) begin
-      charge[POOL_LF1] = WORDS_W'(16);
+    end else if (len >= 6'd10) begin
+      charge[POOL_LF1] = WORDS_W'(8);
     end
     if (len >= 6'd17) begin
       charge[POOL_C2]  = WORDS_W'(4);
-      charge[POOL_LF2] = WORDS_W'(64);
+      charge[POOL_LF2] = WORDS_W'(32);
     end
     if (len >= 6'd25) begin
       charge[POOL_C3]  = WORDS_W'(4);
-      charge[POOL_LF3] = WORDS_W'(64);
+      charge[POOL_LF3] = WORDS_W'(32);
     end
     return charge;
   endfunction

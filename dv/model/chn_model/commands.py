@@ -161,10 +161,10 @@ def charge(length):
     """Words reserved in (LF1, C2, LF2, C3, LF3) by an add of this length."""
     if length == 0:
         return (0, 0, 0, 0, 0)
-    if length <= 6:
+    if length <= 9:
         return (1 << (10 - length), 0, 0, 0, 0)
     if length <= 16:
-        return (16, 0, 0, 0, 0)
+        return (8, 0, 0, 0, 0)
     if length <= 24:
-        return (16, 4, 64, 0, 0)
-    return (16, 4, 64, 4, 64)
+        return (8, 4, 32, 0, 0)
+    return (8, 4, 32, 4, 32)

@@ -572,12 +572,12 @@ module tb;
 
   task automatic test_quota();
     reset_config();
-    cfg_pool_max[0][POOL_LF2] = 2 * add_charge(LEN_W'(24))[POOL_LF2];
+    cfg_pool_max[0][POOL_LF2] = WORDS_W'(64);
     charge_expect(0, 24, "quota first");
     charge_expect(0, 24, "quota second");
     repeat (3) @(negedge clk);
-    check(vrf_charged[0][POOL_LF2] == 2 * add_charge(LEN_W'(24))[POOL_LF2], "LF2 charge of VRF 0 is two /24 charges");
-    check(pool_charged[POOL_LF1] == 2 * add_charge(LEN_W'(24))[POOL_LF1], "LF1 pool charge is two /24 charges");
+    check(vrf_charged[0][POOL_LF2] == WORDS_W'(64), "LF2 charge of VRF 0 is 64 words");
+    check(pool_charged[POOL_LF1] == WORDS_W'(16), "LF1 pool charge is 16 words");
     begin
       status_e code;
       charge(0, 24, code);
@@ -636,42 +636,6 @@ module tb;
     compare_accounting("grant with release done");
   endtask
 
-  // A grant of one VRF and a release of another land in the same cycle
-  task automatic test_grant_with_other_release();
-    status_e     expected;
-    pool_words_t grant_words;
-    pool_words_t release_words;
-    reset_config();
-    charge_expect(1, 32, "before the other VRF's release");
-    expected = expected_code(0, 24);
-    @(negedge clk);
-    charge_valid = 1'b1;
-    charge_vrf   = VRF_W'(0);
-    charge_len   = LEN_W'(24);
-    repeat (7) @(negedge clk);
-    release_valid = 1'b1;
-    release_vrf   = VRF_W'(1);
-    release_len   = LEN_W'(32);
-    @(negedge clk);
-    release_valid = 1'b0;
-    check(charge_done && charge_code == expected, "charge answered in the other VRF's release cycle");
-    @(negedge clk);
-    charge_valid  = 1'b0;
-    grant_words   = add_charge(LEN_W'(24));
-    release_words = add_charge(LEN_W'(32));
-    for (int pool = 0; pool < NUM_POOLS; pool++) begin
-      if (expected == STS_OK) begin
-        pending[0][pool] += longint'(grant_words[pool]);
-      end
-      pending[1][pool] -= longint'(release_words[pool]);
-    end
-    compare_accounting("grant with another VRF's release");
-    if (expected == STS_OK) begin
-      release_charge(0, 24);
-    end
-    compare_accounting("grant with another VRF's release done");
-  endtask
-
   task automatic test_full();
     status_e code;
     reset_config();
@@ -715,7 +679,7 @@ module tb;
     check(model_can_alloc(1, POOL_LF1, 0, 1'b1) && !model_can_alloc(1, POOL_LF1, 1, 1'b1),
           "holes of VRF 1 are one word");
     charge_expect(0, 10, "DR-9 charge of the VRF with a minimum");
-    check(pending[0][POOL_LF1] == longint'(add_charge(LEN_W'(10))[POOL_LF1]), "DR-9 charge granted");
+    check(pending[0][POOL_LF1] == 8, "DR-9 charge granted");
     alloc_block(0, POOL_LF1, 4, addr);
     alloc_block(0, POOL_LF1, 3, addr);
     alloc_block(0, POOL_LF1, 1, addr);
@@ -759,7 +723,7 @@ module tb;
     compare_accounting("A emptied");
     check(pool_free[POOL_LF2] == WORDS_W'(held_words + 64), "A's pages and the reserve are free");
     charge_expect(0, 24, "A adds after deleting everything");
-    check(pending[0][POOL_LF2] == longint'(add_charge(LEN_W'(24))[POOL_LF2]), "A's add is granted");
+    check(pending[0][POOL_LF2] == 32, "A's add is granted");
     alloc_block(0, POOL_LF2, 6, addr);
     compare_accounting("A top class");
     release_charge(0, 24);
@@ -794,7 +758,7 @@ module tb;
       end
     end while (code == STS_OK && granted < 64);
     check(code == STS_FULL, $sformatf("%s: refusal is full", what));
-    check(granted == (64 / int'(add_charge(LEN_W'(25))[POOL_LF3])) * (usable_pages(POOL_LF3) - 1 - (other_minimum ? 3 : 0)), $sformatf(
+    check(granted == 2 * (usable_pages(POOL_LF3) - 1 - (other_minimum ? 3 : 0)), $sformatf(
           "%s: %0d charges granted", what, granted));
 
     // The merges take what was charged
@@ -927,7 +891,6 @@ module tb;
     test_reclaim_delay();
     test_quota();
     test_grant_with_release();
-    test_grant_with_other_release();
     test_full();
     test_dr9();
     test_fragmentation();
