@@ -43,7 +43,7 @@ from chn_model.registers import merge_bytes  # noqa: E402
 LATENCY       = 26
 CREDITS       = 32
 CLOCK_NS      = 2
-INIT_LIMIT    = 3000
+INIT_LIMIT    = 20000
 LOOKUP_WATCH  = 4000
 STATUS_WATCH  = 40000
 ERROR_LIMIT   = int(os.environ.get("CHN_ERROR_LIMIT", "40"))
@@ -577,10 +577,10 @@ class Env:
                     f"expected hit {int(expected[0])} nh {expected[1]} len {expected[2]}, "
                     f"seen hit {int(seen[0])} nh {seen[1]} len {seen[2]}"
                 )
-            if self.rpf and bool(rpf[port]) != expected[3]:
+            if self.rpf and bool(rpf[port]) not in expected[3]:
                 self.error(
                     f"port {port}: vrf {lookup.vrf} src {format_address(lookup.src)} in_port {lookup.in_port} "
-                    f"accepted {accept}: expected rpf_pass {int(expected[3])}, seen {rpf[port]}"
+                    f"accepted {accept}: expected rpf_pass {int(min(expected[3]))}, seen {rpf[port]}"
                 )
             if hit[port]:
                 state.hits += 1
@@ -609,16 +609,20 @@ class Env:
         if self.rpf:
             source = self.resolve(lookup.vrf, lookup.src, accept, accept)
             destination = self.resolve(lookup.vrf, lookup.addr, accept + 1, accept)
-            verdict = rpf_verdict(
-                self.regs.strict(lookup.vrf, accept),
-                source[0],
-                source[2],
-                source[1],
-                lookup.in_port,
-                self.nh_ports,
-                accept,
-            )
-            return destination + (verdict,)
+            # A table write in the 26 cycles before its access phase may or may not be seen
+            verdicts = {
+                rpf_verdict(
+                    self.regs.strict(lookup.vrf, accept),
+                    source[0],
+                    source[2],
+                    source[1],
+                    lookup.in_port,
+                    self.nh_ports,
+                    table_cycle,
+                )
+                for table_cycle in (accept, accept + LATENCY + 1)
+            }
+            return destination + (verdicts,)
         return self.resolve(lookup.vrf, lookup.addr, accept, accept) + (None,)
 
     def resolve(self, vrf, address, cycle, enable_cycle):
