@@ -139,8 +139,7 @@ print-cocotb-results:
 # Coverage
 # -----------------------------------------------------------------------------
 
-# tools/cocotb.mk gives COVERAGE_DATA, the Verilator coverage files of the suite
-COVERAGE_DATA ?=
+# tools/coverage.mk gives COVERAGE_DATA, the RTL points after the exclusions
 COVERAGE_GOAL := 90
 include tools/coverage.mk
 
