@@ -46,8 +46,6 @@ COCOTB_ENV = COCOTB_TOPLEVEL=chn_$(1)_top COCOTB_TEST_MODULES=test_$(1) COCOTB_T
              PYTHONPATH=dv/cocotb:dv/model:dv/tests/cases PYTHONDONTWRITEBYTECODE=1 CHN_BUILD=$(1)
 
 COCOTB_RESULTS  += $(COCOTB_DIR)/lpm4/results.xml $(COCOTB_DIR)/rpf2/results.xml
-COVERAGE_DATA   += $(foreach test,$(COCOTB_TESTS_lpm4),$(COCOTB_DIR)/verilator_lpm4/$(test)/coverage.dat) \
-                   $(foreach test,$(COCOTB_TESTS_rpf2),$(COCOTB_DIR)/verilator_rpf2/$(test)/coverage.dat)
 
 .PHONY: cocotb cocotb-lpm4 cocotb-rpf2 cocotb-verilator-lpm4 cocotb-verilator-rpf2
 

@@ -105,17 +105,16 @@ coverage-models: $(foreach build,lpm4 rpf2,$(COVERAGE_DIR)/cocotb/$(build)/model
 coverage-runs: $(COVERAGE_ORDER:%=$(COVERAGE_DIR)/%/coverage.dat)
 
 # The models come first, so that the runs start in the order given. Every run
-# is tried before a missing data file stops the target.
+# is tried before a missing data file stops the target, and only a complete
+# set of runs replaces the durations.
 $(COVERAGE_MERGED): FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(NPROC) coverage-models \
-	  && $(MAKE) --no-print-directory -k -j$(NPROC) coverage-runs || status=1; \
-	for run in $(COVERAGE_RUNS); do \
-	  echo "$$(cat $(COVERAGE_DIR)/$$run/seconds 2>/dev/null || echo 0) $$run"; \
-	done | sort -rn > $(COVERAGE_DURATIONS); \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(NPROC) coverage-models
+	@$(MAKE) --no-print-directory -k -j$(NPROC) coverage-runs
+	@for run in $(COVERAGE_RUNS); do \
+	  echo "$$(cat $(COVERAGE_DIR)/$$run/seconds) $$run"; \
+	done | sort -rn > $(COVERAGE_DURATIONS)
 	@$(VERILATOR_COVERAGE) --write $@ $(COVERAGE_RUN_DATA) > $(COVERAGE_DIR)/merge.log 2>&1 \
 	  || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: the data does not merge"; exit 1; }
 
