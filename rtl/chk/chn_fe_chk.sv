@@ -31,6 +31,10 @@ module chn_fe_chk
     input slot_t                               fe_slot_s1,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic                                        run_q,
+    input logic [NUM_PORTS-1:0]                        req_in_valid_q,
+    input logic [NUM_PORTS-1:0][        $clog2(9)-1:0] port_count_q,
+    input logic [NUM_PORTS-1:0]                        queue_push_ready,
     input logic [NUM_PORTS-1:0]                        port_eligible,
     input logic [NUM_PORTS-1:0]                        arb_grant_onehot,
     input logic [NUM_PORTS-1:0][        $clog2(9)-1:0] queue_count,
@@ -41,6 +45,8 @@ module chn_fe_chk
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] PORT_FULL = COUNT_W'(QUEUE_DEPTH);
 
   logic weights_equal;
   logic share_default;
@@ -89,6 +95,33 @@ module chn_fe_chk
         9
     ))'(QUEUE_DEPTH))
     else $error("port %0d: ready with a full queue", p);
+
+    // Input register
+    a_port_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) port_count_q[p] <= PORT_FULL)
+    else $error("port %0d: more requests held than the queue depth", p);
+
+    a_port_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_count_q[p] == queue_count[p] + COUNT_W'(req_in_valid_q[p]))
+    else $error("port %0d: held count differs from queue and input register", p);
+
+    a_in_push :
+    assert property (@(posedge clk) disable iff (!rst_n) req_in_valid_q[p] |-> queue_push_ready[p])
+    else $error("port %0d: input register pushed into a full queue", p);
+
+    a_in_capture :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_req_valid[p] && lookup_req_ready[p] |=> req_in_valid_q[p])
+    else $error("port %0d: transfer not captured", p);
+
+    a_ready_room :
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_req_ready[p] |-> run_q && port_count_q[p] != PORT_FULL)
+    else $error("port %0d: ready without room or before initialization", p);
+
+    a_ready_given :
+    assert property (@(posedge clk) disable iff (!rst_n) run_q && port_count_q[p] != PORT_FULL |-> lookup_req_ready[p])
+    else $error("port %0d: ready low with room in the port", p);
 
     a_queue_pop :
     assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot[p] |-> queue_count[p] != '0)

@@ -84,22 +84,29 @@ module chn_fe
   end
 
   // ===========================================================================
-  // Port queues and credits
+  // Input registers, port queues and credits
   // ===========================================================================
 
-  logic    [NUM_PORTS-1:0]                   queue_push_ready;
-  logic    [NUM_PORTS-1:0]                   queue_pop_valid;
-  logic    [NUM_PORTS-1:0][     QUEUE_W-1:0] queue_pop_data;
-  // Queue fill is watched by the bound checker only
+  logic    [NUM_PORTS-1:0]                   req_ready_q;
+  logic    [NUM_PORTS-1:0]                   req_transfer;
+  logic    [NUM_PORTS-1:0]                   req_in_valid_q;
+  logic    [NUM_PORTS-1:0][     QUEUE_W-1:0] req_in_data_q;
+  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] port_count_d;
+  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] port_count_q;
+  // Queue room and fill are watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_PORTS-1:0]                   queue_push_ready;
   logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic    [NUM_PORTS-1:0]                   queue_pop_valid;
+  logic    [NUM_PORTS-1:0][     QUEUE_W-1:0] queue_pop_data;
   fe_req_t [NUM_PORTS-1:0]                   queue_head;
   logic    [NUM_PORTS-1:0][CREDIT_CNT_W-1:0] credit_q;
   logic    [NUM_PORTS-1:0]                   port_eligible;
   logic    [NUM_PORTS-1:0]                   arb_grant_onehot;
 
-  assign lookup_req_ready = queue_push_ready & {NUM_PORTS{run_q}};
+  assign lookup_req_ready = req_ready_q;
+  assign req_transfer     = lookup_req_valid & req_ready_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [QUEUE_W-1:0] queue_in;
@@ -112,15 +119,46 @@ module chn_fe
       assign queue_in = {lookup_req_vrf[p], lookup_req_addr[p], lookup_req_tag[p]};
     end
 
+    // Requests held by the port, input register included
+    always_comb begin
+      port_count_d[p] = port_count_q[p];
+      if (req_transfer[p] && !arb_grant_onehot[p]) begin
+        port_count_d[p] = port_count_q[p] + 1'b1;
+      end else if (!req_transfer[p] && arb_grant_onehot[p]) begin
+        port_count_d[p] = port_count_q[p] - 1'b1;
+      end
+    end
+
+    // Ready is registered and counts the input register, so a request it lets in always finds room in the queue.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_ready_q[p]    <= 1'b0;
+        req_in_valid_q[p] <= 1'b0;
+        port_count_q[p]   <= '0;
+      end else begin
+        req_ready_q[p]    <= init_done && port_count_d[p] != QUEUE_CNT_W'(QUEUE_DEPTH);
+        req_in_valid_q[p] <= req_transfer[p];
+        port_count_q[p]   <= port_count_d[p];
+      end
+    end
+
+    // The data register loads on ready alone to keep the valid input off its enables.
+    // A load without a transfer leaves req_in_valid_q low, so nothing reads it.
+    always_ff @(posedge clk) begin
+      if (req_ready_q[p]) begin
+        req_in_data_q[p] <= queue_in;
+      end
+    end
+
     chn_fifo #(
         .WIDTH(QUEUE_W),
         .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(lookup_req_valid[p] && run_q),
+        .push_valid(req_in_valid_q[p]),
         .push_ready(queue_push_ready[p]),
-        .push_data (queue_in),
+        .push_data (req_in_data_q[p]),
         .pop_valid (queue_pop_valid[p]),
         .pop_ready (arb_grant_onehot[p]),
         .pop_data  (queue_pop_data[p]),
