@@ -119,6 +119,23 @@ module chn_fe_formal
   end
 
   // ===========================================================================
+  // Input register and ready
+  // ===========================================================================
+
+  localparam logic [3:0] PORT_FULL = 4'(8);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_input
+    always_comb begin
+      if (rst_n) begin
+        assert (u_fe.port_count_q[p] <= PORT_FULL);
+        assert (u_fe.port_count_q[p] == u_fe.queue_count[p] + 4'(u_fe.req_in_valid_q[p]));
+        assert (!u_fe.req_in_valid_q[p] || u_fe.queue_push_ready[p]);
+        assert (lookup_req_ready[p] == (u_fe.run_q && u_fe.port_count_q[p] != PORT_FULL));
+      end
+    end
+  end
+
+  // ===========================================================================
   // Slot invariants
   // ===========================================================================
 

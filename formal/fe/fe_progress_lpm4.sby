@@ -1,6 +1,8 @@
 # Bounded proof of 40 cycles from reset, with every weight equal and the merge
 # share at its default or above. A port that becomes eligible within the bound
-# is granted within WAIT_BOUND (8) cycles.
+# is granted within WAIT_BOUND (8) cycles. Each port's held count equals its
+# queue fill plus the input register, a captured request always finds room in
+# the queue, and ready is high exactly while the running port has room.
 
 [options]
 mode bmc

@@ -103,6 +103,9 @@ module tb_fe_harness
   // ===========================================================================
 
   bit                          m_run;
+  bit                          m_ready                                  [NUM_PORTS];
+  bit                          m_in_valid                               [NUM_PORTS];
+  request_t                    m_in_req                                 [NUM_PORTS];
   request_t                    m_queue                                  [NUM_PORTS]                              [$];
   int                          m_credit                                 [NUM_PORTS];
   int                          m_pass;
@@ -141,6 +144,11 @@ module tb_fe_harness
   longint                      wait_since                               [NUM_PORTS];
   longint                      st_ready_low_full;
 
+  // Transfer to accept, measured on the ports over the whole run
+  longint                      transfer_cycle                           [NUM_PORTS]                              [$];
+  longint                      accept_delay_min;
+  longint                      accept_delay_max;
+
   function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -160,7 +168,10 @@ module tb_fe_harness
   function automatic void model_reset();
     m_run = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
+      m_ready[p]    = 1'b0;
+      m_in_valid[p] = 1'b0;
       m_queue[p].delete();
+      transfer_cycle[p].delete();
       m_credit[p] = CREDITS;
       m_served[p] = 1'b0;
       credit_due[p].delete();
@@ -174,6 +185,16 @@ module tb_fe_harness
     e_valid       = 1'b0;
     e_token       = 1'b0;
     e_accept      = '0;
+  endfunction
+
+  // Requests held by a port, input register included
+  function automatic int held(input int p);
+    return m_queue[p].size() + int'(m_in_valid[p]);
+  endfunction
+
+  function automatic void accept_delay(input longint delay);
+    if (delay < accept_delay_min) accept_delay_min = delay;
+    if (delay > accept_delay_max) accept_delay_max = delay;
   endfunction
 
   function automatic bit vrf_enabled(input logic [VRF_W-1:0] vrf);
@@ -240,7 +261,7 @@ module tb_fe_harness
     // Current cycle decisions
     any_eligible = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      ready[p]    = m_run && m_queue[p].size() < QUEUE_DEPTH;
+      ready[p]    = m_ready[p];
       eligible[p] = m_run && m_queue[p].size() > 0 && m_credit[p] > 0;
       any_eligible |= eligible[p];
       if (lookup_req_ready[p] !== ready[p]) begin
@@ -306,7 +327,7 @@ module tb_fe_harness
       n_src           = RPF;
       n_req           = head;
       n_vrf_en        = vrf_enabled(head.vrf);
-      n_rpf_strict        = cfg_rpf_strict[head.vrf];
+      n_rpf_strict    = cfg_rpf_strict[head.vrf];
       n_accept[grant] = 1'b1;
     end
 
@@ -329,8 +350,16 @@ module tb_fe_harness
       if (lookup_req_valid[p] && ready[p]) begin
         st_offered[p]++;
       end
-      if (lookup_req_valid[p] && !ready[p] && m_run && m_queue[p].size() == QUEUE_DEPTH) begin
+      if (lookup_req_valid[p] && !ready[p] && m_run && held(p) == QUEUE_DEPTH) begin
         st_ready_low_full++;
+      end
+      if (fe_regs_accept[p] && transfer_cycle[p].size() == 0) begin
+        mismatch($sformatf("port %0d accepted a request it never took", p));
+      end else if (fe_regs_accept[p]) begin
+        accept_delay(cycle - 1 - transfer_cycle[p].pop_front());
+      end
+      if (lookup_req_valid[p] && lookup_req_ready[p]) begin
+        transfer_cycle[p].push_back(cycle);
       end
     end
 
@@ -346,10 +375,10 @@ module tb_fe_harness
       end
       m_served[grant] = 1'b1;
       if (RPF) begin
-        m_pair        = 1'b1;
-        m_pair_req    = head;
-        m_pair_port   = grant;
-        m_pair_vrf_en = n_vrf_en;
+        m_pair            = 1'b1;
+        m_pair_req        = head;
+        m_pair_port       = grant;
+        m_pair_vrf_en     = n_vrf_en;
         m_pair_rpf_strict = n_rpf_strict;
       end
     end else begin
@@ -361,10 +390,19 @@ module tb_fe_harness
       end else if (grant != p && lookup_credit_return[p] && m_credit[p] != CREDITS) begin
         m_credit[p]++;
       end
-      if (lookup_req_valid[p] && ready[p]) begin
-        m_queue[p].push_back('{lookup_req_vrf[p], lookup_req_addr[p], lookup_req_src[p], lookup_req_in_port[p],
-                             lookup_req_tag[p]});
+      // A transfer waits a cycle in the input register before it joins the queue
+      if (m_in_valid[p]) begin
+        m_queue[p].push_back(m_in_req[p]);
       end
+      m_in_valid[p] = lookup_req_valid[p] && ready[p];
+      m_in_req[p] = '{
+          lookup_req_vrf[p],
+          lookup_req_addr[p],
+          lookup_req_src[p],
+          lookup_req_in_port[p],
+          lookup_req_tag[p]
+      };
+      m_ready[p] = init_done && held(p) < QUEUE_DEPTH;
     end
     if (merge_fe_want && m_run) begin
       if (m_share_count >= (int'(cfg_merge_share) + 31) % 32) begin
@@ -419,7 +457,7 @@ module tb_fe_harness
     end else begin
       bit accepted[NUM_PORTS];
       for (int p = 0; p < NUM_PORTS; p++) begin
-        accepted[p] = lookup_req_valid[p] && m_run && m_queue[p].size() < QUEUE_DEPTH;
+        accepted[p] = lookup_req_valid[p] && m_ready[p];
       end
       model_cycle();
 
@@ -532,11 +570,13 @@ module tb_fe_harness
     real         lookup_share;
     real         total_weight;
 
-    done       = 1'b0;
-    passed     = 0;
-    failed     = 0;
-    mismatches = 0;
-    cycle      = 0;
+    done             = 1'b0;
+    passed           = 0;
+    failed           = 0;
+    mismatches       = 0;
+    cycle            = 0;
+    accept_delay_min = 1 << 30;
+    accept_delay_max = -1;
     void'($urandom(SEED));
     rst_n           = 1'b0;
     init_done       = 1'b0;
@@ -708,6 +748,11 @@ module tb_fe_harness
     run_cycles(10);
     check(st_grants[0] == 1, $sformatf("first request after reset granted %0d times", st_grants[0]));
     model_phase_check("request after reset");
+
+    // A request is accepted in the cycle after its transfer at the earliest
+    check(accept_delay_max >= 0 && accept_delay_min >= 1, $sformatf(
+          "accept %0d cycles after the transfer at the earliest", accept_delay_min));
+    $display("%s accept after transfer: %0d to %0d cycles", BUILD, accept_delay_min, accept_delay_max);
 
     done = 1'b1;
   end
