@@ -146,7 +146,11 @@ resolve stage.
 4. Front End
 ============
 
-Each port has an 8-deep request queue and a result credit counter. The arbiter
+Each port has an 8-deep request queue and a result credit counter. A request
+first lands in an input register at the block boundary and joins its queue in
+the next cycle, so it is accepted two cycles after its transfer at the
+earliest. Ready comes from a flop and falls when 8 requests wait in the port,
+counting the input register. The arbiter
 runs rounds of passes numbered from 1 to the largest weight, and in each pass it
 grants once every port whose weight is at least the pass number and whose queue
 head is eligible, visiting the ports in round-robin order. Weights therefore

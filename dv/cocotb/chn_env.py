@@ -599,7 +599,7 @@ class Env:
         state.return_index = returned
         if state.results > CREDITS + returned:
             self.error(f"port {port}: accepted without a credit ({state.results} taken, {returned} returned)")
-        head = max(lookup.transfer + 1, state.last_accept + 1)
+        head = max(lookup.transfer + 2, state.last_accept + 1)
         state.latencies.append(self.cycle - lookup.transfer)
         state.waits.append(accept - head)
         state.accepts.append(accept)
