@@ -203,7 +203,7 @@ The top-level parameters are listed below with the values of the two sizes.
 
 A request enters an 8-deep queue of its port when it transfers. It is
 *accepted* in the cycle in which the arbiter issues it from the queue into the
-pipeline, at the earliest in the cycle after its transfer. Its result is on the port's result signals, with
+pipeline, at the earliest two cycles after its transfer. Its result is on the port's result signals, with
 ``lookup_rsp_valid`` high, exactly L = 26 cycles after the accept cycle, in
 both builds. Results on a port therefore return in request order, all at the
 same latency. The result interface has no backpressure.
