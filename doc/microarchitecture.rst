@@ -120,6 +120,27 @@ it, a read or a write, in place of a lookup access. Read data returns two
 cycles later. A lookup accepted after a token therefore sees every access of
 that token at every stage, and a lookup accepted before it sees none.
 
+2.3 Resolve and results
+-----------------------
+
+The resolve stage combines, in cycle 22, the best trie match carried down the
+levels, the delta match delayed from cycle 6, and the VRF's default route, and
+applies the VRF enable and strict RPF mode that were sampled at acceptance and
+travel with the slot. In lpm4 the result then passes three registers to reach
+its port in cycle 26. In rpf2 the source lookup's next hop addresses the
+next-hop-to-port RAM in cycle 23, and the verdict joins the destination
+result, issued one cycle later, in its own cycle 25. A register access to that
+RAM is served in a cycle in which no source lookup needs it.
+
+2.4 Initialization
+------------------
+
+After reset the level-1 stage writes every group word to one EMPTY interval
+at LF1 word 0 and clears that word, one word per cycle. The allocator puts
+every page on its free list, one page per cycle, and in rpf2 the resolve stage
+writes every next-hop-to-port entry invalid, which takes 16,384 cycles. The
+ports become ready once all three have finished.
+
 3. Table Format
 ===============
 
