@@ -129,7 +129,8 @@ applies the VRF enable and strict RPF mode that were sampled at acceptance and
 travel with the slot. In lpm4 the result then passes three registers to reach
 its port in cycle 26. In rpf2 the source lookup's next hop addresses the
 next-hop-to-port RAM in cycle 23, and the verdict joins the destination
-result, issued one cycle later, in its own cycle 25. A register access to that
+result, issued one cycle later, in the destination's cycle 24, so the result
+leaves in cycle 26 of the request. A register access to that
 RAM is served in a cycle in which no source lookup needs it.
 
 2.4 Initialization
