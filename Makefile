@@ -50,7 +50,7 @@ SDC           := syn/chn_lpm.sdc
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants coverage
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -154,22 +154,23 @@ coverage: $(COVERAGE_DATA)
 # Formal
 # -----------------------------------------------------------------------------
 
-FORMAL_JOBS := $(wildcard formal/*/*.sby)
+FORMAL_JOBS   := $(wildcard formal/*/*.sby)
+FORMAL_STAMPS := $(foreach job,$(FORMAL_JOBS),$(BUILD)/formal/$(notdir $(patsubst %/,%,$(dir $(job))))_$(basename $(notdir $(job))).ok)
 
-formal:
+formal: $(FORMAL_STAMPS)
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proofs under formal/"; exit 1; }
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  work=$(CURDIR)/$(BUILD)/formal/$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
-	  mkdir -p $$(dirname $$work); \
-	  if $(call formal_run,$$job,$$work) > $$work.log 2>&1 \
-	     && grep -q "^PASS" $$work/status 2>/dev/null; then \
-	    echo "formal: $$job PASS"; \
-	  else \
-	    echo "formal: $$job $$(cat $$work/status 2>/dev/null || echo ERROR)"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@echo "formal: $(words $(FORMAL_STAMPS)) proofs pass"
+
+# One proof a target, so make runs them side by side
+$(BUILD)/formal/%.ok: FORCE
+	@mkdir -p $(@D)
+	@job=formal/$(firstword $(subst _, ,$*))/$(patsubst $(firstword $(subst _, ,$*))_%,%,$*).sby; \
+	work=$(CURDIR)/$(BUILD)/formal/$*; \
+	if $(call formal_run,$$job,$$work) > $$work.log 2>&1 && grep -q "^PASS" $$work/status 2>/dev/null; then \
+	  echo "formal: $$job PASS"; touch $@; \
+	else \
+	  echo "formal: $$job $$(cat $$work/status 2>/dev/null || echo ERROR)"; exit 1; \
+	fi
 
 # -----------------------------------------------------------------------------
 # Mutants
