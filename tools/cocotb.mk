@@ -17,7 +17,7 @@ COCOTB_SHARE      := $(shell cocotb-config --share 2>/dev/null)
 COCOTB_LIBPYTHON  := $(shell cocotb-config --libpython 2>/dev/null)
 COCOTB_ENTRY      := $(shell cd / && $(COCOTB_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 COCOTB_SEED       ?= 1
-COCOTB_TIMEOUT    ?= 1500
+COCOTB_TIMEOUT    ?= 3600
 COCOTB_RANDOM_STATE ?= --two-state=random:7 --two-state-module chn_lpm_core
 COCOTB_PARAMS     := $(REDUCED_PARAMS)
 

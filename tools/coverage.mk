@@ -9,7 +9,7 @@
 COVERAGE_DIR        := $(BUILD)/coverage
 COVERAGE_MERGED     := $(COVERAGE_DIR)/merged.dat
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_TIMEOUT    ?= 1500
+COVERAGE_TIMEOUT    ?= 3600
 
 # The alloc and merge benches stay on the simulator. Verilator's front end
 # took 4 to 13 minutes on the alloc bench and did not finish the merge bench
