@@ -636,6 +636,42 @@ module tb;
     compare_accounting("grant with release done");
   endtask
 
+  // A grant of one VRF and a release of another land in the same cycle
+  task automatic test_grant_with_other_release();
+    status_e     expected;
+    pool_words_t grant_words;
+    pool_words_t release_words;
+    reset_config();
+    charge_expect(1, 32, "before the other VRF's release");
+    expected = expected_code(0, 24);
+    @(negedge clk);
+    charge_valid = 1'b1;
+    charge_vrf   = VRF_W'(0);
+    charge_len   = LEN_W'(24);
+    repeat (7) @(negedge clk);
+    release_valid = 1'b1;
+    release_vrf   = VRF_W'(1);
+    release_len   = LEN_W'(32);
+    @(negedge clk);
+    release_valid = 1'b0;
+    check(charge_done && charge_code == expected, "charge answered in the other VRF's release cycle");
+    @(negedge clk);
+    charge_valid  = 1'b0;
+    grant_words   = add_charge(LEN_W'(24));
+    release_words = add_charge(LEN_W'(32));
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      if (expected == STS_OK) begin
+        pending[0][pool] += longint'(grant_words[pool]);
+      end
+      pending[1][pool] -= longint'(release_words[pool]);
+    end
+    compare_accounting("grant with another VRF's release");
+    if (expected == STS_OK) begin
+      release_charge(0, 24);
+    end
+    compare_accounting("grant with another VRF's release done");
+  endtask
+
   task automatic test_full();
     status_e code;
     reset_config();
@@ -891,6 +927,7 @@ module tb;
     test_reclaim_delay();
     test_quota();
     test_grant_with_release();
+    test_grant_with_other_release();
     test_full();
     test_dr9();
     test_fragmentation();

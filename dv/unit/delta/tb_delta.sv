@@ -308,6 +308,7 @@ module tb
           !delta_merge_valid && !delta_upd_dec_done && !delta_alloc_release_valid && !delta_hit.match &&
             delta_regs_occupancy == '0,
           "outputs active in reset");
+      check(!delta_upd_dec_ok && !delta_upd_dec_charge, "decision flags set in reset");
       foreach (model[slot]) model[slot].live = 1'b0;
       expect_hit.delete();
       dec_open         = 1'b0;

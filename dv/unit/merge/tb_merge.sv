@@ -345,6 +345,20 @@ module tb;
     if (merge_regs_done) done_count++;
   end
 
+  // Every RAM access of an entry is done before it retires
+  bit retired;
+
+  always @(posedge clk) begin
+    if (rst_n && (retired || merge_delta_retire) && (|ram_merge_pop)) begin
+      fail($sformatf("RAM request popped after the entry retired, pops %b", ram_merge_pop));
+    end
+    if (merge_delta_take) begin
+      retired = 1'b0;
+    end else if (merge_delta_retire) begin
+      retired = 1'b1;
+    end
+  end
+
   task automatic merge_entry(input int vrf, input bit del, input bit [31:0] prefix, input int len,
                              input int nh);
     delta_route_t    route;
