@@ -103,7 +103,7 @@ def main():
         print(f"{status:<6} {name}: {detail}")
 
     for name in sorted(set(known) - seen):
-        if name.startswith(("target.", "feature.")):
+        if name.startswith(("target.", "feature.", "mutant.")):
             continue
         print(f"note   {name} is listed as a known issue but did not run")
 

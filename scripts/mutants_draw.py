@@ -13,6 +13,7 @@ from pathlib import Path
 
 UNITS = ["fe", "lookup", "update", "merge", "alloc", "regs"]
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
+NOTE = "# Deliberate test bugs: each row is applied to a copy of the tree by the mutant runner, never to the product"
 
 # Fixed operator list, tried in this order from a start that rotates by id
 OPERATORS = [
@@ -120,14 +121,14 @@ def read_table(path):
     rows = []
     if path.is_file():
         for line in path.read_text().splitlines()[1:]:
-            if line.strip():
+            if line.strip() and not line.startswith("#"):
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
     return rows
 
 
 def write_table(path, rows):
     path.parent.mkdir(parents=True, exist_ok=True)
-    lines = ["\t".join(COLUMNS)]
+    lines = ["\t".join(COLUMNS), NOTE]
     lines += ["\t".join(str(row[column]) for column in COLUMNS) for row in rows]
     path.write_text("\n".join(lines) + "\n")
 

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import os
 import re
 import shutil
 import subprocess
@@ -22,7 +23,7 @@ def read_table(path):
     lines = path.read_text().splitlines()
     if not lines or lines[0].split("\t") != COLUMNS:
         raise SystemExit(f"mutants_run: {path} does not start with the header {' '.join(COLUMNS)}")
-    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip() and not line.startswith("#")]
 
 
 def read_waivers(path):
@@ -62,7 +63,11 @@ def apply(tree, row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Edits above the line move it, so take the text where it now stands if it is there once
+        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -85,8 +90,29 @@ def run_unit_bench(tree, bench, timeout):
     return "killed", text
 
 
+def run_top_suite(tree, timeout):
+    # Every top-level test, for a row that names no single one
+    code, output = make(tree, "print-cocotb-results")
+    results = [tree / word for word in output.split()] if code == 0 else []
+    if not results:
+        return "no-result", "no top-level results are defined"
+    code, output = make(tree, *[str(path.relative_to(tree)) for path in results], timeout=timeout)
+    if code is None:
+        return "timeout", ""
+    cases = []
+    for path in results:
+        if not path.is_file():
+            return "no-result", output
+        cases += list(ElementTree.parse(path).getroot().iter("testcase"))
+    if any(child.tag in ("failure", "error") for case in cases for child in case):
+        return "killed", output
+    return "survived", output
+
+
 def run_top_test(tree, test, timeout):
     # One cocotb test of one build, named <build>.<test> as in its results file
+    if test == "top":
+        return run_top_suite(tree, timeout)
     build, name = test.split(".", 1)
     run = Path("build/cocotb") / build / name
     code, output = make(tree, str(run / "results.xml"), timeout=timeout)
@@ -110,34 +136,51 @@ def run_top_test(tree, test, timeout):
     return "survived", output
 
 
+def list_files(root, listing):
+    # A file list names its files and nested lists from the repository root
+    words = (root / listing).read_text().split()
+    files = []
+    for index, word in enumerate(words):
+        if word == "-f":
+            files += list_files(root, words[index + 1])
+        elif word.endswith((".sv", ".v")) and (index == 0 or words[index - 1] != "-f"):
+            files.append(str(root / word))
+    return files
+
+
 def run_proof(tree, row, timeout):
-    # The job names the unchanged sources as @GOLD@ and the mutated copy as @GATE@
+    # The job names the unchanged sources as @GOLD@ and the mutated copy as @GATE@,
+    # and the files of a list as @GOLD_FILES(list)@ or @GATE_FILES(list)@
     job = Path("dv/mutants/equiv") / f"{row['id']}.eqy"
     if not job.is_file():
         return "no-proof", f"{job} is missing"
-    text = job.read_text().replace("@GOLD@", str(Path.cwd().resolve())).replace("@GATE@", str(tree))
+    roots = {"GOLD": Path.cwd().resolve(), "GATE": tree}
+    text = job.read_text()
+    for side, root in roots.items():
+        text = re.sub(rf"@{side}_FILES\(([^)]+)\)@", lambda match: " ".join(list_files(root, match.group(1))), text)
+        text = text.replace(f"@{side}@", str(root))
     resolved = tree / f"mutant_{row['id']}.eqy"
     resolved.write_text(text)
-    command = ["eqy", "-f", str(resolved), "-d", str(tree / "equiv")]
+    command = ["eqy", "-j", str(os.cpu_count() or 1), "-f", str(resolved), "-d", str(tree / "equiv")]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=tree)
     except subprocess.TimeoutExpired:
         return "timeout", ""
     output = result.stdout + result.stderr
-    status = tree / "equiv" / "status"
-    if result.returncode == 0 and status.is_file() and status.read_text().split()[:1] == ["PASS"]:
+    # The checker leaves a file named after its verdict in its work folder
+    if result.returncode == 0 and (tree / "equiv" / "PASS").is_file():
         return "equivalent", output
     return "not-proved", output
 
 
-def run_row(row, work, timeout):
+def run_row(row, work, timeout, proofs):
     tree = work / row["id"]
     copy_tree(tree)
     if not apply(tree, row):
         return row, "line-gone"
-    if row["test"].startswith("unit."):
+    if row["test"].startswith("unit.") and not proofs:
         status, output = run_unit_bench(tree, row["test"].split(".", 1)[1], timeout)
-    elif row["test"] == "equiv":
+    elif row["test"] == "equiv" or proofs:
         status, output = run_proof(tree, row, timeout)
     else:
         status, output = run_top_test(tree, row["test"], timeout)
@@ -156,6 +199,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one test")
     parser.add_argument("--units", nargs="*", help="only rows in rtl/<unit>/")
     parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--proofs", action="store_true", help="run each row's equivalence job in place of its test")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -170,7 +214,7 @@ def main():
     args.work.mkdir(parents=True, exist_ok=True)
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.work.resolve(), args.timeout), rows))
+        outcomes = list(pool.map(lambda row: run_row(row, args.work.resolve(), args.timeout, args.proofs), rows))
 
     counts = {}
     failures = 0
@@ -182,7 +226,7 @@ def main():
             failures += 1
         counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
         report.append("\t".join([row["id"], row["file"], row["line"], row["test"], status]))
-        print(f"{row['id']:>3} {status:<10} {row['test']:<16} {row['file']}:{row['line']}")
+        print(f"{row['id']:>3} {status.split(':')[0]:<10} {row['test']:<24} {row['file']}:{row['line']}")
     (args.work / "report.tsv").write_text("\n".join(report) + "\n")
 
     if counts.get("waived", 0) > MAX_WAIVED:

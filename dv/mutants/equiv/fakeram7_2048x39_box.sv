@@ -1,0 +1,14 @@
+// =============================================================================
+// fakeram7_2048x39_box.sv : SRAM macro pins for equivalence jobs
+// =============================================================================
+
+(* blackbox *)
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+endmodule
