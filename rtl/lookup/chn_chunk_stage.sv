@@ -167,28 +167,29 @@ module chn_chunk_stage
   );
 
   // Chunk and cover merge reads
-  logic chunk_read_t1;
-  logic chunk_read_t2;
-  logic cover_read_t1;
-  logic cover_read_t2;
+  chn_delay #(
+      .WIDTH   (1),
+      .CYCLES  (RAM_LATENCY),
+      .RESET_EN(1'b1)
+  ) u_chunk_read_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (chunk_merge_pop && !merge_chunk_req.write),
+      .out_data(chunk_merge_rsp.valid)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_read_t1 <= 1'b0;
-      chunk_read_t2 <= 1'b0;
-      cover_read_t1 <= 1'b0;
-      cover_read_t2 <= 1'b0;
-    end else begin
-      chunk_read_t1 <= chunk_merge_pop && !merge_chunk_req.write;
-      chunk_read_t2 <= chunk_read_t1;
-      cover_read_t1 <= cover_merge_pop && !merge_cover_req.write;
-      cover_read_t2 <= cover_read_t1;
-    end
-  end
+  chn_delay #(
+      .WIDTH   (1),
+      .CYCLES  (RAM_LATENCY),
+      .RESET_EN(1'b1)
+  ) u_cover_read_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (cover_merge_pop && !merge_cover_req.write),
+      .out_data(cover_merge_rsp.valid)
+  );
 
-  assign chunk_merge_rsp.valid = chunk_read_t2;
   assign chunk_merge_rsp.rdata = chunk_rdata_t2;
-  assign cover_merge_rsp.valid = cover_read_t2;
   assign cover_merge_rsp.rdata = RAM_DATA_W'(cover_rdata_t2);
 
   // ===========================================================================
@@ -307,20 +308,16 @@ module chn_chunk_stage
   );
 
   // Leaf merge reads
-  logic leaf_read_t5;
-  logic leaf_read_t6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_read_t5 <= 1'b0;
-      leaf_read_t6 <= 1'b0;
-    end else begin
-      leaf_read_t5 <= leaf_merge_pop && !merge_leaf_req.write;
-      leaf_read_t6 <= leaf_read_t5;
-    end
-  end
-
-  assign leaf_merge_rsp.valid = leaf_read_t6;
+  chn_delay #(
+      .WIDTH   (1),
+      .CYCLES  (RAM_LATENCY),
+      .RESET_EN(1'b1)
+  ) u_leaf_read_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (leaf_merge_pop && !merge_leaf_req.write),
+      .out_data(leaf_merge_rsp.valid)
+  );
   assign leaf_merge_rsp.rdata = RAM_DATA_W'(leaf_rdata_t6);
 
   // ===========================================================================

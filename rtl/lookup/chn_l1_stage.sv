@@ -134,20 +134,16 @@ module chn_l1_stage
   );
 
   // G1 merge reads
-  logic g1_read_s2;
-  logic g1_read_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g1_read_s2 <= 1'b0;
-      g1_read_s3 <= 1'b0;
-    end else begin
-      g1_read_s2 <= g1_merge_pop && !merge_g1_req.write;
-      g1_read_s3 <= g1_read_s2;
-    end
-  end
-
-  assign g1_merge_rsp.valid = g1_read_s3;
+  chn_delay #(
+      .WIDTH   (1),
+      .CYCLES  (RAM_LATENCY),
+      .RESET_EN(1'b1)
+  ) u_g1_read_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (g1_merge_pop && !merge_g1_req.write),
+      .out_data(g1_merge_rsp.valid)
+  );
   assign g1_merge_rsp.rdata = g1_rdata_s3;
 
   // ===========================================================================
@@ -235,20 +231,16 @@ module chn_l1_stage
   );
 
   // LF1 merge reads
-  logic lf1_read_s6;
-  logic lf1_read_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lf1_read_s6 <= 1'b0;
-      lf1_read_s7 <= 1'b0;
-    end else begin
-      lf1_read_s6 <= lf1_merge_pop && !merge_lf1_req.write;
-      lf1_read_s7 <= lf1_read_s6;
-    end
-  end
-
-  assign lf1_merge_rsp.valid = lf1_read_s7;
+  chn_delay #(
+      .WIDTH   (1),
+      .CYCLES  (RAM_LATENCY),
+      .RESET_EN(1'b1)
+  ) u_lf1_read_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (lf1_merge_pop && !merge_lf1_req.write),
+      .out_data(lf1_merge_rsp.valid)
+  );
   assign lf1_merge_rsp.rdata = RAM_DATA_W'(lf1_rdata_s7);
 
   // ===========================================================================

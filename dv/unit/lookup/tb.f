@@ -1,5 +1,6 @@
 rtl/pkg/chn_pkg.sv
 rtl/common/chn_ram_sp.sv
+rtl/common/chn_delay.sv
 dv/models/fakeram7_2048x39.sv
 -f rtl/lookup/files.f
 rtl/chk/chn_lookup_chk_pkg.sv
