@@ -21,18 +21,10 @@ COCOTB_TIMEOUT    ?= 3600
 COCOTB_RANDOM_STATE ?= --two-state=random:7 --two-state-module chn_lpm_core
 COCOTB_PARAMS     := $(REDUCED_PARAMS)
 
-COCOTB_TESTS_lpm4 := test_init_registers test_small_table test_churn test_command_errors \
-                     test_default_route_under_load test_host_churn_under_slash8 test_delete_with_specifics \
-                     test_siblings test_modify_pending test_covering_change test_quota_while_other_updates \
-                     test_reset_mid_traffic test_reset_first_cycle test_lookup_share test_fairness \
-                     test_update_latency test_delete_during_merge test_pool_fill_and_drain \
-                     test_short_route_quota test_short_prefix_latency test_fallback_after_refusal \
-                     test_delete_shadow test_pool_limit_full test_vrf_enable_under_load \
-                     test_mc_lock test_mc_withdraw test_mc_back_to_back test_mc_default_fallback_late \
-                     test_mc_default_fallback test_mc_dense_modify test_mc_reuse test_mc_retire_edge
-COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_default_route_under_load \
-                     test_reset_mid_traffic test_reset_first_cycle test_rpf_modes test_lookup_share \
-                     test_fairness test_rpf_table_init
+# Test lists and test modules of each build live with the testbench
+COCOTB_MODULES_lpm4 := test_lpm4
+COCOTB_MODULES_rpf2 := test_rpf2
+include $(sort $(wildcard dv/cocotb/tests*.mk))
 
 # Tests run again from a random start state of every flop and memory
 COCOTB_RANDOM_INIT_TESTS := test_small_table test_reset_first_cycle
@@ -40,7 +32,7 @@ COCOTB_RANDOM_INIT_TESTS := test_small_table test_reset_first_cycle
 COCOTB_FILES_lpm4 := -f rtl/lpm4.f -f rtl/sim.f
 COCOTB_FILES_rpf2 := -f rtl/rpf2.f -f rtl/sim.f
 
-COCOTB_ENV = COCOTB_TOPLEVEL=chn_$(1)_top COCOTB_TEST_MODULES=test_$(1) COCOTB_TEST_FILTER='\.$(2)\Z' \
+COCOTB_ENV = COCOTB_TOPLEVEL=chn_$(1)_top COCOTB_TEST_MODULES=$(subst $(eval) ,$(comma),$(strip $(COCOTB_MODULES_$(1)))) COCOTB_TEST_FILTER='\.$(2)\Z' \
              COCOTB_RANDOM_SEED=$(COCOTB_SEED) COCOTB_RESULTS_FILE=$(3) COCOTB_ANSI_OUTPUT=0 \
              PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' \
              PYTHONPATH=dv/cocotb:dv/model:dv/tests/cases PYTHONDONTWRITEBYTECODE=1 CHN_BUILD=$(1)
@@ -57,6 +49,8 @@ cocotb-rpf2: $(COCOTB_DIR)/rpf2/results.xml
 # -----------------------------------------------------------------------------
 # Simulator runs
 # -----------------------------------------------------------------------------
+
+comma := ,
 
 # $(1) build
 define cocotb_build
