@@ -21,14 +21,14 @@ module chn_alloc
     input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_max,
 
     // Commit charges
-    input  logic                upd_alloc_charge_valid,
-    input  logic    [VRF_W-1:0] upd_alloc_charge_vrf,
-    input  logic    [LEN_W-1:0] upd_alloc_charge_len,
-    output logic                alloc_upd_charge_done,
-    output status_e             alloc_upd_charge_code,
-    input  logic                delta_alloc_release_valid,
-    input  logic    [VRF_W-1:0] delta_alloc_release_vrf,
-    input  logic    [LEN_W-1:0] delta_alloc_release_len,
+    input  logic                    upd_alloc_charge_valid,
+    input  logic        [VRF_W-1:0] upd_alloc_charge_vrf,
+    input  logic        [LEN_W-1:0] upd_alloc_charge_len,
+    output logic                    alloc_upd_charge_done,
+    output status_e                 alloc_upd_charge_code,
+    input  logic                    merge_alloc_release_valid,
+    input  logic        [VRF_W-1:0] merge_alloc_release_vrf,
+    input  pool_pages_t             merge_alloc_release_pages,
 
     // Merge engine blocks
     input  logic                         merge_alloc_req_valid,
@@ -36,6 +36,10 @@ module chn_alloc
     input  alloc_req_t                   merge_alloc_req,
     output logic                         alloc_merge_rsp_valid,
     output logic       [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    output logic                         alloc_merge_rsp_page,
+    output logic                         alloc_merge_rsp_lent,
+    output logic       [  NUM_POOLS-1:0] alloc_merge_lent,
+    output logic                         alloc_merge_quiet,
     input  logic                         merge_alloc_free_valid,
     output logic                         alloc_merge_free_ready,
     input  free_req_t                    merge_alloc_free,
@@ -55,8 +59,6 @@ module chn_alloc
   localparam int unsigned VRF_IDX_W = (NUM_VRF > 1) ? $clog2(NUM_VRF) : 1;
   localparam int unsigned RECLAIM_DEPTH = 8;
 
-  localparam logic [NUM_POOLS-1:0][CLASS_W-1:0] POOL_TOP = {3'd6, 3'd2, 3'd6, 3'd2, 3'd4};
-
   localparam int unsigned POOL_WORDS[NUM_POOLS] = '{LF1_WORDS, C2_WORDS, LF2_WORDS, C3_WORDS, LF3_WORDS};
 
   // LF1 word 0 is the shared EMPTY segment, so its whole page stays out
@@ -68,7 +70,10 @@ module chn_alloc
 
   logic                                          alloc_busy_q;
   logic                                          alloc_sent_q;
+  // The mode is not used yet
+  // verilator lint_off UNUSEDSIGNAL
   alloc_req_t                                    alloc_req_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                          init_done_q;
   logic       [  NUM_POOLS-1:0]                  pool_init_done;
   logic       [  NUM_POOLS-1:0]                  pool_idle;
@@ -117,6 +122,9 @@ module chn_alloc
   assign init_done             = init_done_q;
   assign alloc_merge_rsp_valid = rsp_valid_q;
   assign alloc_merge_rsp_addr  = rsp_addr_q;
+  assign alloc_merge_rsp_page  = 1'b0;
+  assign alloc_merge_rsp_lent  = 1'b0;
+  assign alloc_merge_lent      = '0;
 
   // ===========================================================================
   // Reclaim queue
@@ -147,6 +155,7 @@ module chn_alloc
   // A free naming no pool is dropped so it cannot block the queue
   assign reclaim_drop = reclaim_valid && (reclaim_head.pool > POOL_LF3);
   assign reclaim_pop = (|pool_free_start) || reclaim_drop;
+  assign alloc_merge_quiet = !reclaim_valid && (&pool_idle);
 
   // ===========================================================================
   // Pools
@@ -214,8 +223,7 @@ module chn_alloc
   pool_words_t                                           pool_pending_words;
 
   chn_alloc_charge #(
-      .NUM_VRF (NUM_VRF),
-      .POOL_TOP(POOL_TOP)
+      .NUM_VRF(NUM_VRF)
   ) u_charge (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -226,9 +234,9 @@ module chn_alloc
       .charge_len        (upd_alloc_charge_len),
       .charge_done       (alloc_upd_charge_done),
       .charge_code       (alloc_upd_charge_code),
-      .release_valid     (delta_alloc_release_valid),
-      .release_vrf       (delta_alloc_release_vrf),
-      .release_len       (delta_alloc_release_len),
+      .release_valid     (merge_alloc_release_valid),
+      .release_vrf       (merge_alloc_release_vrf),
+      .release_pages     (merge_alloc_release_pages),
       .owned_words       (owned_words),
       .free_pages        (free_pages),
       .pending_words     (pending_words),

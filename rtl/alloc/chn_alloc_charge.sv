@@ -5,8 +5,7 @@
 module chn_alloc_charge
   import chn_pkg::*;
 #(
-    parameter int unsigned                              NUM_VRF  = 16,
-    parameter logic        [NUM_POOLS-1:0][CLASS_W-1:0] POOL_TOP = {3'd6, 3'd2, 3'd6, 3'd2, 3'd4}
+    parameter int unsigned NUM_VRF = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,9 +22,9 @@ module chn_alloc_charge
     output status_e             charge_code,
 
     // Release at retirement
-    input logic             release_valid,
-    input logic [VRF_W-1:0] release_vrf,
-    input logic [LEN_W-1:0] release_len,
+    input logic                    release_valid,
+    input logic        [VRF_W-1:0] release_vrf,
+    input pool_pages_t             release_pages,
 
     // Pool state
     input logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words,
@@ -125,9 +124,9 @@ module chn_alloc_charge
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
         logic [CLAIM_W-1:0] page_mask;
         logic [CLAIM_W-1:0] addend;
-        page_mask                = (CLAIM_W'(1) << POOL_TOP[pool]) - 1'b1;
-        addend                   = vrf_hit_s1[vrf] ? CLAIM_W'(charge_round_s1[pool]) : page_mask;
-        min_pages[vrf][pool]     = (CLAIM_W'(cfg_pool_min[vrf][pool]) + page_mask) >> POOL_TOP[pool];
+        page_mask = (CLAIM_W'(1) << POOL_TOP[pool]) - 1'b1;
+        addend = vrf_hit_s1[vrf] ? CLAIM_W'(charge_round_s1[pool]) : page_mask;
+        min_pages[vrf][pool] = (CLAIM_W'(cfg_pool_min[vrf][pool]) + page_mask) >> POOL_TOP[pool];
         pending_pages[vrf][pool] = (CLAIM_W'(pending_q[vrf][pool]) + addend) >> POOL_TOP[pool];
       end
     end
@@ -400,7 +399,10 @@ module chn_alloc_charge
         for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
           release_hit_q[vrf] <= (release_vrf == VRF_W'(vrf));
         end
-        release_words_q <= add_charge(release_len);
+        for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+          release_words_q[pool] <= (WORDS_W'(release_pages[pool]) << POOL_TOP[pool]) > pending_q[release_vrf][pool] ?
+                                   pending_q[release_vrf][pool] : WORDS_W'(release_pages[pool]) << POOL_TOP[pool];
+        end
       end
     end
   end

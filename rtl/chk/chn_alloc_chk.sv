@@ -23,8 +23,8 @@ module chn_alloc_chk
     input logic    [VRF_W-1:0] upd_alloc_charge_vrf,
     input logic                alloc_upd_charge_done,
     input status_e             alloc_upd_charge_code,
-    input logic                delta_alloc_release_valid,
-    input logic    [VRF_W-1:0] delta_alloc_release_vrf,
+    input logic                merge_alloc_release_valid,
+    input logic    [VRF_W-1:0] merge_alloc_release_vrf,
 
     input logic                         merge_alloc_req_valid,
     input logic                         alloc_merge_req_ready,
@@ -79,7 +79,9 @@ module chn_alloc_chk
   longint                      freed_at    [NUM_POOLS] [MAX_WORDS];
   longint                      free_stamps [        $];
   int unsigned                 outstanding;
+  // verilator lint_off UNUSEDSIGNAL
   alloc_req_t                  open_req;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                        alloc_fire;
   logic                        free_fire;
@@ -229,10 +231,10 @@ module chn_alloc_chk
         owned += longint'(alloc_regs_vrf_live[vrf][pool]);
         charged += longint'(alloc_regs_vrf_charged[vrf][pool]);
       end
-      usable                  = longint'(POOL_WORDS[pool]) - ((pool == 0) ? longint'(1 << PAGE_CLASS[0]) : 0);
-      pages_balance[pool]     = (owned + longint'(alloc_regs_pool_free[pool]) == usable);
+      usable = longint'(POOL_WORDS[pool]) - ((pool == 0) ? longint'(1 << PAGE_CLASS[0]) : 0);
+      pages_balance[pool] = (owned + longint'(alloc_regs_pool_free[pool]) == usable);
       live_within_owned[pool] = (longint'(alloc_regs_pool_live[pool]) <= owned);
-      charged_sum[pool]       = (charged == longint'(alloc_regs_pool_charged[pool]));
+      charged_sum[pool] = (charged == longint'(alloc_regs_pool_charged[pool]));
     end
   end
 
@@ -329,7 +331,7 @@ module chn_alloc_chk
   a_charge_bound :
   assert property ($rose(upd_alloc_charge_valid) |-> ##[1:CHARGE_BOUND] alloc_upd_charge_done);
   a_release_vrf :
-  assert property (delta_alloc_release_valid |-> int'(delta_alloc_release_vrf) < NUM_VRF);
+  assert property (merge_alloc_release_valid |-> int'(merge_alloc_release_vrf) < NUM_VRF);
   a_charge_vrf :
   assert property (upd_alloc_charge_valid |-> int'(upd_alloc_charge_vrf) < NUM_VRF);
 

@@ -14,6 +14,7 @@ module chn_merge_seq
     input  logic                           delta_merge_valid,
     input  logic         [DELTA_IDX_W-1:0] delta_merge_idx,
     input  delta_route_t                   delta_merge_route,
+    input  logic                           delta_merge_charged,
     output logic                           merge_delta_take,
     output logic                           merge_delta_retire,
     output logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
@@ -28,14 +29,24 @@ module chn_merge_seq
     output logic                                       seq_commit_push,
 
     // Allocator
-    output logic                         merge_alloc_req_valid,
-    input  logic                         alloc_merge_req_ready,
-    output alloc_req_t                   merge_alloc_req,
-    input  logic                         alloc_merge_rsp_valid,
-    input  logic       [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
-    output logic                         merge_alloc_free_valid,
-    input  logic                         alloc_merge_free_ready,
-    output free_req_t                    merge_alloc_free,
+    output logic                          merge_alloc_req_valid,
+    input  logic                          alloc_merge_req_ready,
+    output alloc_req_t                    merge_alloc_req,
+    input  logic                          alloc_merge_rsp_valid,
+    input  logic        [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    input  logic                          alloc_merge_rsp_page,
+    // Reserve lending is answered by the allocator but not yet acted on here
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                          alloc_merge_rsp_lent,
+    input  logic        [  NUM_POOLS-1:0] alloc_merge_lent,
+    input  logic                          alloc_merge_quiet,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                          merge_alloc_free_valid,
+    input  logic                          alloc_merge_free_ready,
+    output free_req_t                     merge_alloc_free,
+    output logic                          merge_alloc_release_valid,
+    output logic        [      VRF_W-1:0] merge_alloc_release_vrf,
+    output pool_pages_t                   merge_alloc_release_pages,
 
     // Builder
     output logic                                                 seq_build_load_valid,
@@ -94,6 +105,8 @@ module chn_merge_seq
 
   state_e                                              state_q;
   delta_route_t                                        entry_q;
+  logic                                                entry_charged_q;
+  pool_pages_t                                         hold_left_q;
   logic         [    DELTA_IDX_W-1:0]                  entry_idx_q;
   logic         [                1:0]                  target_q;
   logic         [     G1_INDEX_W-1:0]                  group_q;
@@ -382,7 +395,13 @@ module chn_merge_seq
     merge_alloc_req.pool = alloc_chunk_q ? chunk_pool : leaf_pool;
     merge_alloc_req.size_class = alloc_chunk_q ? (new_dense ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE)) :
                                                  segment_class(build_seq_result.count);
+    merge_alloc_req.mode = (hold_left_q[merge_alloc_req.pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
   end
+
+  // Hold left unused goes back at retirement
+  assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
+  assign merge_alloc_release_vrf = entry_q.vrf;
+  assign merge_alloc_release_pages = hold_left_q;
 
   assign merge_alloc_req_valid = state_q == ST_ALLOC;
   assign alloc_done             = alloc_merge_rsp_valid &&
@@ -408,42 +427,44 @@ module chn_merge_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      entry_q       <= '0;
-      entry_idx_q   <= '0;
-      target_q      <= '0;
-      group_q       <= '0;
-      group_last_q  <= '0;
-      node_level_q  <= LEVEL_1;
-      node_empty_q  <= 1'b0;
-      node_addr_q   <= '0;
-      node_dense_q  <= 1'b0;
-      node_cover_q  <= '0;
-      node_base_q   <= '0;
-      node_count_q  <= '0;
-      build_cfg_q   <= '0;
-      heads_old_q   <= '0;
-      path_leaf_q   <= '0;
-      path_word_q   <= '0;
-      path_addr_q   <= '0;
-      path_lane_q   <= '0;
-      up_leaf_q     <= '0;
-      walk_leaf_q   <= '0;
-      walk_addr_q   <= '0;
-      walk_lane_q   <= '0;
-      push_count_q  <= '0;
-      rsp_count_q   <= '0;
-      chunk_count_q <= '0;
-      cover_done_q  <= 1'b0;
-      alloc_chunk_q <= 1'b0;
-      segment_new_q <= '0;
-      chunk_new_q   <= '0;
-      commit_ram_q  <= RAM_G1;
-      commit_addr_q <= '0;
-      commit_data_q <= '0;
-      free_slot_q   <= '0;
-      free_count_q  <= '0;
-      free_drain_q  <= '0;
+      state_q         <= ST_IDLE;
+      entry_q         <= '0;
+      entry_charged_q <= 1'b0;
+      hold_left_q     <= '0;
+      entry_idx_q     <= '0;
+      target_q        <= '0;
+      group_q         <= '0;
+      group_last_q    <= '0;
+      node_level_q    <= LEVEL_1;
+      node_empty_q    <= 1'b0;
+      node_addr_q     <= '0;
+      node_dense_q    <= 1'b0;
+      node_cover_q    <= '0;
+      node_base_q     <= '0;
+      node_count_q    <= '0;
+      build_cfg_q     <= '0;
+      heads_old_q     <= '0;
+      path_leaf_q     <= '0;
+      path_word_q     <= '0;
+      path_addr_q     <= '0;
+      path_lane_q     <= '0;
+      up_leaf_q       <= '0;
+      walk_leaf_q     <= '0;
+      walk_addr_q     <= '0;
+      walk_lane_q     <= '0;
+      push_count_q    <= '0;
+      rsp_count_q     <= '0;
+      chunk_count_q   <= '0;
+      cover_done_q    <= 1'b0;
+      alloc_chunk_q   <= 1'b0;
+      segment_new_q   <= '0;
+      chunk_new_q     <= '0;
+      commit_ram_q    <= RAM_G1;
+      commit_addr_q   <= '0;
+      commit_data_q   <= '0;
+      free_slot_q     <= '0;
+      free_count_q    <= '0;
+      free_drain_q    <= '0;
     end else begin
       case (state_q)
 
@@ -451,6 +472,8 @@ module chn_merge_seq
         ST_IDLE: begin
           if (merge_delta_take) begin
             entry_q <= delta_merge_route;
+            entry_charged_q <= delta_merge_charged;
+            hold_left_q <= delta_merge_charged ? hold_pages(delta_merge_route.len) : '0;
             entry_idx_q <= delta_merge_idx;
             target_q <= entry_level;
             group_q <= delta_merge_route.prefix[31:22];
@@ -645,6 +668,9 @@ module chn_merge_seq
             state_q <= ST_ALLOC_WAIT;
           end
           if (alloc_done) begin
+            if (alloc_merge_rsp_page) begin
+              hold_left_q[merge_alloc_req.pool] <= hold_left_q[merge_alloc_req.pool] - 1'b1;
+            end
             if (alloc_chunk_q) begin
               chunk_new_q <= alloc_merge_rsp_addr;
               state_q     <= ST_WRITE;

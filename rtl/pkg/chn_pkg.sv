@@ -278,10 +278,26 @@ package chn_pkg;
 
   typedef logic [NUM_POOLS-1:0][WORDS_W-1:0] pool_words_t;
 
+  // Page size of each pool, as the class of its largest block
+  localparam logic [NUM_POOLS-1:0][CLASS_W-1:0] POOL_TOP = {3'd6, 3'd2, 3'd6, 3'd2, 3'd4};
+
+  // Whole pages a pending add holds, at most 32 (a /1 in LF1)
+  localparam int unsigned HOLD_W = 6;
+
+  typedef logic [NUM_POOLS-1:0][HOLD_W-1:0] pool_pages_t;
+
+  // Where an allocation may look once the VRF's own free blocks do not fit
+  typedef enum logic [1:0] {
+    ALLOC_OWN     = 2'd0,
+    ALLOC_HOLD    = 2'd1,
+    ALLOC_RESERVE = 2'd2
+  } alloc_mode_e;
+
   typedef struct packed {
     logic [VRF_W-1:0]   vrf;
     pool_e              pool;
     logic [CLASS_W-1:0] size_class;
+    alloc_mode_e        mode;
   } alloc_req_t;
 
   typedef struct packed {
@@ -326,6 +342,17 @@ package chn_pkg;
       charge[POOL_LF3] = WORDS_W'(32);
     end
     return charge;
+  endfunction
+
+  // Pages held from commit until retirement, the charge rounded up to pages
+  function automatic pool_pages_t hold_pages(input logic [LEN_W-1:0] len);
+    pool_words_t charge;
+    pool_pages_t pages;
+    charge = add_charge(len);
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      pages[pool] = HOLD_W'((charge[pool] + ((WORDS_W'(1) << POOL_TOP[pool]) - 1'b1)) >> POOL_TOP[pool]);
+    end
+    return pages;
   endfunction
 
   function automatic logic [ADDR_W-1:0] prefix_mask(input logic [LEN_W-1:0] len);

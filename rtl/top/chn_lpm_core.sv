@@ -124,9 +124,14 @@ module chn_lpm_core
   logic         [      LEN_W-1:0]                             upd_alloc_charge_len;
   logic                                                       alloc_upd_charge_done;
   status_e                                                    alloc_upd_charge_code;
-  logic                                                       delta_alloc_release_valid;
-  logic         [      VRF_W-1:0]                             delta_alloc_release_vrf;
-  logic         [      LEN_W-1:0]                             delta_alloc_release_len;
+  logic                                                       delta_merge_charged;
+  logic                                                       merge_alloc_release_valid;
+  logic         [      VRF_W-1:0]                             merge_alloc_release_vrf;
+  pool_pages_t                                                merge_alloc_release_pages;
+  logic                                                       alloc_merge_rsp_page;
+  logic                                                       alloc_merge_rsp_lent;
+  logic         [  NUM_POOLS-1:0]                             alloc_merge_lent;
+  logic                                                       alloc_merge_quiet;
   logic                                                       merge_alloc_req_valid;
   logic                                                       alloc_merge_req_ready;
   alloc_req_t                                                 merge_alloc_req;
@@ -333,28 +338,26 @@ module chn_lpm_core
   chn_delta_buf #(
       .NUM_VRF(NUM_VRF)
   ) u_delta_buf (
-      .clk                      (clk),
-      .rst_n                    (rst_n_sync),
-      .slot_s1                  (fe_slot_s1),
-      .delta_hit                (delta_hit_out),
-      .upd_delta_dec_valid      (upd_delta_dec_valid),
-      .upd_delta_dec_cmd        (upd_delta_dec_cmd),
-      .delta_upd_dec_done       (delta_upd_dec_done),
-      .delta_upd_dec_ok         (delta_upd_dec_ok),
-      .delta_upd_dec_charge     (delta_upd_dec_charge),
-      .upd_delta_commit         (upd_delta_commit),
-      .upd_delta_commit_charged (upd_delta_commit_charged),
-      .upd_delta_cancel         (upd_delta_cancel),
-      .delta_merge_valid        (delta_merge_valid),
-      .delta_merge_idx          (delta_merge_idx),
-      .delta_merge_route        (delta_merge_route),
-      .merge_delta_take         (merge_delta_take),
-      .merge_delta_retire       (merge_delta_retire),
-      .merge_delta_retire_idx   (merge_delta_retire_idx),
-      .delta_alloc_release_valid(delta_alloc_release_valid),
-      .delta_alloc_release_vrf  (delta_alloc_release_vrf),
-      .delta_alloc_release_len  (delta_alloc_release_len),
-      .delta_regs_occupancy     (delta_regs_occupancy)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .slot_s1                 (fe_slot_s1),
+      .delta_hit               (delta_hit_out),
+      .upd_delta_dec_valid     (upd_delta_dec_valid),
+      .upd_delta_dec_cmd       (upd_delta_dec_cmd),
+      .delta_upd_dec_done      (delta_upd_dec_done),
+      .delta_upd_dec_ok        (delta_upd_dec_ok),
+      .delta_upd_dec_charge    (delta_upd_dec_charge),
+      .upd_delta_commit        (upd_delta_commit),
+      .upd_delta_commit_charged(upd_delta_commit_charged),
+      .upd_delta_cancel        (upd_delta_cancel),
+      .delta_merge_valid       (delta_merge_valid),
+      .delta_merge_idx         (delta_merge_idx),
+      .delta_merge_route       (delta_merge_route),
+      .delta_merge_charged     (delta_merge_charged),
+      .merge_delta_take        (merge_delta_take),
+      .merge_delta_retire      (merge_delta_retire),
+      .merge_delta_retire_idx  (merge_delta_retire_idx),
+      .delta_regs_occupancy    (delta_regs_occupancy)
   );
 
   // ===========================================================================
@@ -369,29 +372,37 @@ module chn_lpm_core
       .C3_WORDS (C3_WORDS),
       .LF3_WORDS(LF3_WORDS)
   ) u_merge (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .init_done             (init_done),
-      .merge_fe_want         (merge_fe_want),
-      .fe_merge_grant        (fe_merge_grant),
-      .delta_merge_valid     (delta_merge_valid),
-      .delta_merge_idx       (delta_merge_idx),
-      .delta_merge_route     (delta_merge_route),
-      .merge_delta_take      (merge_delta_take),
-      .merge_delta_retire    (merge_delta_retire),
-      .merge_delta_retire_idx(merge_delta_retire_idx),
-      .merge_ram_req         (merge_ram_req),
-      .ram_merge_pop         (ram_merge_pop),
-      .ram_merge_rsp         (ram_merge_rsp),
-      .merge_alloc_req_valid (merge_alloc_req_valid),
-      .alloc_merge_req_ready (alloc_merge_req_ready),
-      .merge_alloc_req       (merge_alloc_req),
-      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
-      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
-      .merge_alloc_free_valid(merge_alloc_free_valid),
-      .alloc_merge_free_ready(alloc_merge_free_ready),
-      .merge_alloc_free      (merge_alloc_free),
-      .merge_regs_done       (merge_regs_done)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .init_done                (init_done),
+      .merge_fe_want            (merge_fe_want),
+      .fe_merge_grant           (fe_merge_grant),
+      .delta_merge_valid        (delta_merge_valid),
+      .delta_merge_idx          (delta_merge_idx),
+      .delta_merge_route        (delta_merge_route),
+      .delta_merge_charged      (delta_merge_charged),
+      .merge_delta_take         (merge_delta_take),
+      .merge_delta_retire       (merge_delta_retire),
+      .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_ram_req            (merge_ram_req),
+      .ram_merge_pop            (ram_merge_pop),
+      .ram_merge_rsp            (ram_merge_rsp),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (alloc_merge_free_ready),
+      .merge_alloc_free         (merge_alloc_free),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_regs_done          (merge_regs_done)
   );
 
   chn_alloc #(
@@ -412,14 +423,18 @@ module chn_lpm_core
       .upd_alloc_charge_len     (upd_alloc_charge_len),
       .alloc_upd_charge_done    (alloc_upd_charge_done),
       .alloc_upd_charge_code    (alloc_upd_charge_code),
-      .delta_alloc_release_valid(delta_alloc_release_valid),
-      .delta_alloc_release_vrf  (delta_alloc_release_vrf),
-      .delta_alloc_release_len  (delta_alloc_release_len),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
       .merge_alloc_req_valid    (merge_alloc_req_valid),
       .alloc_merge_req_ready    (alloc_merge_req_ready),
       .merge_alloc_req          (merge_alloc_req),
       .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
       .merge_alloc_free_valid   (merge_alloc_free_valid),
       .alloc_merge_free_ready   (alloc_merge_free_ready),
       .merge_alloc_free         (merge_alloc_free),

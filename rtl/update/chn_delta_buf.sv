@@ -32,14 +32,10 @@ module chn_delta_buf
     output logic                           delta_merge_valid,
     output logic         [DELTA_IDX_W-1:0] delta_merge_idx,
     output delta_route_t                   delta_merge_route,
+    output logic                           delta_merge_charged,
     input  logic                           merge_delta_take,
     input  logic                           merge_delta_retire,
     input  logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
-
-    // Charge release
-    output logic             delta_alloc_release_valid,
-    output logic [VRF_W-1:0] delta_alloc_release_vrf,
-    output logic [LEN_W-1:0] delta_alloc_release_len,
 
     output logic [DELTA_IDX_W:0] delta_regs_occupancy
 );
@@ -265,11 +261,10 @@ module chn_delta_buf
   // Retirement
   // ===========================================================================
 
-  // A retirement takes effect one cycle after the request. The entry's key, VRF and charge are read
+  // A retirement takes effect one cycle after the request. The entry's key and VRF are read
   // here, so the counter update does not sit behind a 256-way read of the request index.
   logic                         retire_q;
   logic       [DELTA_IDX_W-1:0] retire_idx_q;
-  logic                         retire_charged_q;
   delta_key_t                   retire_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,7 +278,6 @@ module chn_delta_buf
   always_ff @(posedge clk) begin
     if (merge_delta_retire) begin
       retire_idx_q        <= merge_delta_retire_idx;
-      retire_charged_q    <= entry_charged_q[merge_delta_retire_idx];
       retire_key_q.vrf    <= entry_route_q[merge_delta_retire_idx].vrf;
       retire_key_q.prefix <= entry_route_q[merge_delta_retire_idx].prefix;
       retire_key_q.len    <= entry_route_q[merge_delta_retire_idx].len;
@@ -486,25 +480,6 @@ module chn_delta_buf
   assign delta_regs_occupancy = total_used_q;
 
   // ===========================================================================
-  // Charge release
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_alloc_release_valid <= 1'b0;
-    end else begin
-      delta_alloc_release_valid <= retire_q && retire_charged_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_q) begin
-      delta_alloc_release_vrf <= retire_key_q.vrf;
-      delta_alloc_release_len <= retire_key_q.len;
-    end
-  end
-
-  // ===========================================================================
   // Merge hand-off
   // ===========================================================================
 
@@ -535,5 +510,8 @@ module chn_delta_buf
       .delta_merge_route(delta_merge_route),
       .merge_delta_take (merge_delta_take)
   );
+
+  // An overwrite of the offered entry drops the offer, so the flag is stable until the take
+  assign delta_merge_charged = entry_charged_q[delta_merge_idx];
 
 endmodule
