@@ -424,10 +424,20 @@ commands commit.
 5.7 Memory quota
 ----------------
 
-Each VRF has a minimum and a maximum in each of the five pools, set in
-POOL_LIMIT and counted in words. An add or modify reserves a charge when it is
-decided, the worst-case growth of one add in each pool, and holds it until its
-delta entry retires. The charge depends on the prefix length as listed below.
+Each pool is divided into pages of its largest block size (16 words in LF1, 4
+in C2 and C3, 64 in LF2 and LF3), and a page belongs to one VRF at a time. A
+VRF's usage in a pool is the number of words in the pages it owns. Each VRF has
+a minimum and a maximum in each of the five pools, set in POOL_LIMIT in words,
+and both are compared with its usage. Pages that no VRF owns are free. The
+first LF1 page holds the empty segment that every group shares at reset and
+belongs to no VRF, so it is neither free nor used.
+
+An add or modify that needs a new delta entry, or that overwrites a pending
+delete, holds whole pages in every pool that its merge can grow, from its
+commit until its delta entry retires. An add or modify that overwrites a
+pending entry which already holds pages holds nothing new. Deletes and
+commands on the default route hold nothing. The hold depends on the prefix
+length as listed below, in pages.
 
 .. list-table::
    :header-rows: 1
@@ -444,51 +454,66 @@ delta entry retires. The charge depends on the prefix length as listed below.
      - 0
      - 0
      - 0
-   * - 1 to 9
-     - 2^(10−len)
+   * - 1 to 5
+     - 2^(6−len)
      - 0
      - 0
      - 0
      - 0
-   * - 10 to 16
-     - 8
+   * - 6 to 16
+     - 1
      - 0
      - 0
      - 0
      - 0
    * - 17 to 24
-     - 8
-     - 4
-     - 32
+     - 1
+     - 1
+     - 1
      - 0
      - 0
    * - 25 to 32
-     - 8
-     - 4
-     - 32
-     - 4
-     - 32
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
 
-An add or modify whose key already has a pending entry that holds a charge
-reserves nothing new. The command is refused with quota when, in some pool, the
-VRF's usage plus its pending charges plus the new charge would exceed its
-maximum. Otherwise it is refused with full when, in some pool that the new
-charge grows, the free pages are fewer than one merge reserve page plus, summed
-over the VRFs, the larger of each VRF's unmet minimum and its pending charges
-(the new charge included for the commanding VRF), each rounded up to whole
-pages.
-Each pool is divided into pages of its largest block size (16 words in LF1, 4
-in C2 and C3, 64 in LF2 and LF3), and a page belongs to one VRF at a time. A
-VRF's usage in a pool is the number of words in the pages it owns, and this is
-the figure that its minimum and maximum are compared with. Pages that no VRF
-owns are free. The first LF1 page holds the empty segment that every group
-shares at reset and belongs to no VRF, so it is neither free nor used. Once
-every delta entry has retired and the reclaim delay has passed, the usage of
-all VRFs plus the free words equals the pool size (less 16 words in LF1), and
-the live words (words in blocks that hold table nodes) are at most the usage.
-Usage, charges and free space are reported in POOL_USAGE, POOL_FREE,
-POOL_LIVE and POOL_CHARGED. Lowering a maximum below a VRF's usage removes
-nothing and refuses that VRF's adds until usage falls.
+The memory check of an add or modify of VRF v with hold h uses, for every
+pool k in which h[k] is not zero, the pages that each VRF u owns (owned[u][k])
+and holds (held[u][k]), the page size P[k] in words, and the free pages F[k]
+of the pool (POOL_FREE[k] divided by P[k]). A VRF's unmet minimum is
+unmet[u][k] = max(0, ⌈min[u][k] / P[k]⌉ − owned[u][k]), and held′ is held
+with h[k] added for v. The command is
+
+* refused with quota when, in some such pool,
+  (owned[v][k] + held[v][k] + h[k]) × P[k] > max[v][k],
+* otherwise refused with full when, in some such pool,
+  F[k] < 1 + Σ over VRFs u of max(held′[u][k], unmet[u][k]),
+* otherwise answered ok, and held[v][k] grows by h[k].
+
+The one page in the full rule is the pool's merge reserve. While the merge
+engine works on an entry, every fresh page that it takes for the entry comes
+out of that entry's hold, so owned plus held pages never grow through a merge,
+and the part of the hold that the merge did not use is released when the entry
+retires. A merge step of a delete, or of an entry whose hold in a pool is used
+up, borrows the reserve page when its copy does not fit in the VRF's own
+pages, and gives it back before the step ends. The reserve page counts as free
+while it is not lent, so POOL_FREE is one page lower during such a step.
+
+A VRF's usage therefore never exceeds the maximum that was in effect when its
+holds were granted. Lowering a maximum below a VRF's usage removes nothing and
+refuses that VRF's adds in that pool with quota until usage falls. A VRF can
+fall below its own minimum through its own churn, but never loses it to another
+VRF. Holds are pessimistic while many adds of one VRF are pending, so a client
+must treat full as a legal answer and send the command again later. A delete
+is never refused for memory, and every entry that was answered ok retires.
+
+Once every delta entry has retired and the reclaim delay has passed, the usage
+of all VRFs plus the free words equals the pool size (less 16 words in LF1),
+the held pages are zero, and the live words (words in blocks that hold table
+nodes) are at most the usage. Usage, holds and free space are reported in
+POOL_USAGE, POOL_FREE, POOL_LIVE and POOL_CHARGED.
 
 6. Requests That Meet
 =====================
@@ -508,6 +533,14 @@ below.
        commit on, finishes its merge and retires before the new one is merged.
    * - A command commits while a delete inside its prefix is pending
      - The delete's fallback follows section 5.6.
+   * - A command while an entry of length 1 to 9 is being merged
+     - The long entry is merged one group at a time. Between two groups,
+       every other entry of length 0 or 10 to 32 that is then pending is
+       merged whole, and a second entry of length 1 to 9 waits until the first
+       retires. Results follow section 4.2 throughout.
+   * - A command on the key of an entry of length 1 to 9 that is being merged
+     - As for any entry being merged: a new entry is taken, and the long entry
+       finishes every group and retires before the new one is merged.
    * - Lookup in the commit cycle
      - A lookup accepted in cycle c does not see a command committed in cycle c.
        A lookup accepted in cycle c+1 does.
@@ -619,7 +652,8 @@ VRFs and ports are unmapped.
      - POOL_USAGE[v][k]
      - RO
      - 0
-     - [15:0] words in the pages the VRF owns, [31:16] words charged to it
+     - [15:0] words in the pages the VRF owns, [31:16] words in the pages it
+       holds
    * - 0x0500 + 8p
      - LOOKUPS[p]
      - counter
@@ -685,7 +719,7 @@ VRFs and ports are unmapped.
      - POOL_CHARGED[k]
      - RO
      - 0
-     - [16:0] pending charges in pool k
+     - [16:0] words in the pages that all VRFs hold in pool k
 
 8. Reset and Initialization
 ===========================
