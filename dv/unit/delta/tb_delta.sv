@@ -50,9 +50,7 @@ module tb
   logic                           merge_delta_take;
   logic                           merge_delta_retire;
   logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx;
-  logic                           delta_alloc_release_valid;
-  logic         [      VRF_W-1:0] delta_alloc_release_vrf;
-  logic         [      LEN_W-1:0] delta_alloc_release_len;
+  logic                           delta_merge_charged;
   logic         [  DELTA_IDX_W:0] delta_regs_occupancy;
 
   initial clk = 1'b0;
@@ -76,12 +74,10 @@ module tb
       .delta_merge_valid        (delta_merge_valid),
       .delta_merge_idx          (delta_merge_idx),
       .delta_merge_route        (delta_merge_route),
+      .delta_merge_charged      (delta_merge_charged),
       .merge_delta_take         (merge_delta_take),
       .merge_delta_retire       (merge_delta_retire),
       .merge_delta_retire_idx   (merge_delta_retire_idx),
-      .delta_alloc_release_valid(delta_alloc_release_valid),
-      .delta_alloc_release_vrf  (delta_alloc_release_vrf),
-      .delta_alloc_release_len  (delta_alloc_release_len),
       .delta_regs_occupancy     (delta_regs_occupancy)
   );
 
@@ -228,13 +224,10 @@ module tb
   bit                             lock_held;
 
   delta_hit_t                     expect_hit         [longint];
-  bit                             expect_release;
   int                             retire_slot = -1;
   int                             reserve_slot = -1;
   int                             offer_run;
   int                             offer_run_vrf = -1;
-  logic         [      VRF_W-1:0] expect_release_vrf;
-  logic         [      LEN_W-1:0] expect_release_len;
 
   bit                             offer_valid_prev;
   bit                             offer_take_prev;
@@ -305,7 +298,7 @@ module tb
     cycle++;
     if (!rst_n) begin
       check(
-          !delta_merge_valid && !delta_upd_dec_done && !delta_alloc_release_valid && !delta_hit.match &&
+          !delta_merge_valid && !delta_upd_dec_done && !delta_hit.match &&
             delta_regs_occupancy == '0,
           "outputs active in reset");
       check(!delta_upd_dec_ok && !delta_upd_dec_charge, "decision flags set in reset");
@@ -314,7 +307,6 @@ module tb
       dec_open         = 1'b0;
       expect_done      = 1'b0;
       lock_held        = 1'b0;
-      expect_release   = 1'b0;
       offer_valid_prev = 1'b0;
       retire_slot      = -1;
       reserve_slot     = -1;
@@ -339,18 +331,9 @@ module tb
       end
       expect_hit[cycle+HIT_CYCLES] = model_lookup(slot_s1);
 
-      // Occupancy and release
+      // Occupancy
       check(32'(delta_regs_occupancy) == model_total(), $sformatf(
             "occupancy %0d, expected %0d", delta_regs_occupancy, model_total()));
-      if (expect_release) begin
-        check(
-            delta_alloc_release_valid && delta_alloc_release_vrf == expect_release_vrf &&
-              delta_alloc_release_len == expect_release_len,
-            "charge release missing or wrong");
-      end else begin
-        check(!delta_alloc_release_valid, "unexpected charge release");
-      end
-      expect_release = 1'b0;
 
       // Offer
       offer_slot = -1;
@@ -367,6 +350,7 @@ module tb
           check(!(lock_held && !lock_new && lock_slot == offer_slot), "offered entry is locked");
           check(!frozen_twin(offer_slot), "offered entry has a frozen twin");
           check(delta_merge_route == model[offer_slot].route, "offered route differs from the entry");
+          check(delta_merge_charged == model[offer_slot].charged, "offered charge flag differs from the entry");
         end
         if (offer_valid_prev && !offer_take_prev) begin
           check(delta_merge_idx == offer_idx_prev && delta_merge_route == offer_route_prev,
@@ -493,9 +477,6 @@ module tb
       end
       // Retirement lands one cycle after the request
       if (retire_slot >= 0) begin
-        expect_release          = model[retire_slot].charged;
-        expect_release_vrf      = model[retire_slot].route.vrf;
-        expect_release_len      = model[retire_slot].route.len;
         model[retire_slot].live = 1'b0;
         retire_slot             = -1;
       end

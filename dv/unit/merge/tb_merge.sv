@@ -35,6 +35,7 @@ module tb;
   logic                       delta_merge_valid;
   logic [DELTA_IDX_W-1:0]     delta_merge_idx;
   delta_route_t               delta_merge_route;
+  logic                       delta_merge_charged;
   logic                       merge_delta_take;
   logic                       merge_delta_retire;
   logic [DELTA_IDX_W-1:0]     merge_delta_retire_idx;
@@ -46,9 +47,16 @@ module tb;
   alloc_req_t                 merge_alloc_req;
   logic                       alloc_merge_rsp_valid;
   logic [POOL_ADDR_W-1:0]     alloc_merge_rsp_addr;
+  logic                       alloc_merge_rsp_page;
+  logic                       alloc_merge_rsp_lent;
+  logic [NUM_POOLS-1:0]       alloc_merge_lent;
+  logic                       alloc_merge_quiet;
   logic                       merge_alloc_free_valid;
   logic                       alloc_merge_free_ready;
   free_req_t                  merge_alloc_free;
+  logic                       merge_alloc_release_valid;
+  logic [VRF_W-1:0]           merge_alloc_release_vrf;
+  pool_pages_t                merge_alloc_release_pages;
   logic                       merge_regs_done;
   logic                       init_done;
   logic                       alloc_init;
@@ -70,6 +78,7 @@ module tb;
     .delta_merge_valid      (delta_merge_valid),
     .delta_merge_idx        (delta_merge_idx),
     .delta_merge_route      (delta_merge_route),
+    .delta_merge_charged    (delta_merge_charged),
     .merge_delta_take       (merge_delta_take),
     .merge_delta_retire     (merge_delta_retire),
     .merge_delta_retire_idx (merge_delta_retire_idx),
@@ -81,9 +90,16 @@ module tb;
     .merge_alloc_req        (merge_alloc_req),
     .alloc_merge_rsp_valid  (alloc_merge_rsp_valid),
     .alloc_merge_rsp_addr   (alloc_merge_rsp_addr),
+    .alloc_merge_rsp_page   (alloc_merge_rsp_page),
+    .alloc_merge_rsp_lent   (alloc_merge_rsp_lent),
+    .alloc_merge_lent       (alloc_merge_lent),
+    .alloc_merge_quiet      (alloc_merge_quiet),
     .merge_alloc_free_valid (merge_alloc_free_valid),
     .alloc_merge_free_ready (alloc_merge_free_ready),
     .merge_alloc_free       (merge_alloc_free),
+    .merge_alloc_release_valid (merge_alloc_release_valid),
+    .merge_alloc_release_vrf   (merge_alloc_release_vrf),
+    .merge_alloc_release_pages (merge_alloc_release_pages),
     .merge_regs_done        (merge_regs_done)
   );
 
@@ -382,14 +398,16 @@ module tb;
     idx = $urandom % 256;
 
     @(negedge clk);
-    delta_merge_valid = 1'b1;
-    delta_merge_idx   = DELTA_IDX_W'(idx);
-    delta_merge_route = route;
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(idx);
+    delta_merge_route   = route;
+    delta_merge_charged = !del;
     start             = cycle;
     do @(posedge clk); while (!merge_delta_take);
     @(negedge clk);
-    delta_merge_valid = 1'b0;
-    delta_merge_route = '0;
+    delta_merge_valid   = 1'b0;
+    delta_merge_route   = '0;
+    delta_merge_charged = 1'b0;
     // Every write leaves the trie valid together with the entry
     table_next = table_q[vrf];
     index      = find_route(vrf, route.prefix, len);
@@ -477,9 +495,10 @@ module tb;
   // ===========================================================================
 
   initial begin
-    delta_merge_valid = 1'b0;
-    delta_merge_idx   = '0;
-    delta_merge_route = '0;
+    delta_merge_valid   = 1'b0;
+    delta_merge_idx     = '0;
+    delta_merge_route   = '0;
+    delta_merge_charged = 1'b0;
     token_period      = 8;
     token_random      = 1'b0;
     check_each        = 1'b1;

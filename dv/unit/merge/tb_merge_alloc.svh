@@ -22,6 +22,12 @@
   int       alloc_pending_addr;
   int       alloc_count;
   int       free_count;
+  bit       alloc_pending_page;
+
+  // Hold pages of the entry in the engine, less the fresh pages answered under it
+  int       hold_expect [NUM_POOLS];
+  bit       hold_charged;
+  int       release_count;
 
   function automatic int pool_of_ram(input int ram);
     case (ram)
@@ -77,6 +83,31 @@
         fail($sformatf("pool %0d block %0d not aligned to its class", request_pool, alloc_merge_rsp_addr));
       end
       live_class[request_pool][alloc_merge_rsp_addr] = request_class;
+      if (alloc_merge_rsp_page) begin
+        if (hold_expect[request_pool] <= 0) begin
+          fail($sformatf("pool %0d fresh page answered with no hold left", request_pool));
+        end
+        hold_expect[request_pool]--;
+      end
+    end
+    if (rst_n && merge_delta_take) begin
+      hold_charged = delta_merge_charged;
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        hold_expect[pool] = delta_merge_charged ? int'(hold_pages(delta_merge_route.len)[pool]) : 0;
+      end
+    end
+    if (rst_n && (merge_alloc_release_valid != (merge_delta_retire && hold_charged))) begin
+      fail($sformatf("hold release %0d at retire %0d of an entry charged %0d", merge_alloc_release_valid,
+                     merge_delta_retire, hold_charged));
+    end
+    if (rst_n && merge_alloc_release_valid) begin
+      release_count++;
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        if (int'(merge_alloc_release_pages[pool]) != hold_expect[pool]) begin
+          fail($sformatf("pool %0d releases %0d hold pages, expected %0d", pool, merge_alloc_release_pages[pool],
+                         hold_expect[pool]));
+        end
+      end
     end
     if (rst_n && merge_alloc_free_valid && alloc_merge_free_ready) begin
       automatic int pool = merge_alloc_free.pool;
@@ -135,14 +166,18 @@
     .upd_alloc_charge_len      ('0),
     .alloc_upd_charge_done     (),
     .alloc_upd_charge_code     (),
-    .delta_alloc_release_valid (1'b0),
-    .delta_alloc_release_vrf   ('0),
-    .delta_alloc_release_len   ('0),
+    .merge_alloc_release_valid (merge_alloc_release_valid),
+    .merge_alloc_release_vrf   (merge_alloc_release_vrf),
+    .merge_alloc_release_pages (merge_alloc_release_pages),
     .merge_alloc_req_valid     (merge_alloc_req_valid),
     .alloc_merge_req_ready     (alloc_ready_raw),
     .merge_alloc_req           (merge_alloc_req),
     .alloc_merge_rsp_valid     (alloc_merge_rsp_valid),
     .alloc_merge_rsp_addr      (alloc_merge_rsp_addr),
+    .alloc_merge_rsp_page      (alloc_merge_rsp_page),
+    .alloc_merge_rsp_lent      (alloc_merge_rsp_lent),
+    .alloc_merge_lent          (alloc_merge_lent),
+    .alloc_merge_quiet         (alloc_merge_quiet),
     .merge_alloc_free_valid    (merge_alloc_free_valid && alloc_merge_free_ready),
     .alloc_merge_free_ready    (free_ready_raw),
     .merge_alloc_free          (merge_alloc_free),
@@ -157,13 +192,16 @@
   assign alloc_merge_free_ready = free_ready_raw;
   assign alloc_init              = alloc_init_done;
 `else
-  function automatic int take_block(input int pool, input int size_class);
+  // A block that opens a page from the bump region counts as a fresh page
+  function automatic int take_block(input int pool, input int size_class, output bit fresh);
     int addr;
+    fresh = 1'b0;
     if (free_list[pool][size_class].size() > 0) begin
       addr = free_list[pool][size_class].pop_front();
     end else begin
       addr = ((bump[pool] + (1 << size_class) - 1) >> size_class) << size_class;
       bump[pool] = addr + (1 << size_class);
+      fresh = (addr % (1 << POOL_TOP[pool])) == 0;
       if (bump[pool] > POOL_WORDS[pool]) begin
         fail($sformatf("pool %0d exhausted", pool));
       end
@@ -174,28 +212,36 @@
   assign alloc_merge_req_ready  = (alloc_wait < 0) && !(token_random && stall_coin);
   assign alloc_merge_free_ready = !(token_random && stall_coin);
   assign alloc_init              = 1'b1;
+  assign alloc_merge_rsp_lent    = 1'b0;
+  assign alloc_merge_lent        = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_wait            <= -1;
       alloc_merge_rsp_valid <= 1'b0;
       alloc_merge_rsp_addr  <= '0;
+      alloc_merge_rsp_page  <= 1'b0;
+      alloc_merge_quiet     <= 1'b1;
     end else begin
       alloc_merge_rsp_valid <= 1'b0;
+      alloc_merge_rsp_page  <= 1'b0;
       if (merge_alloc_req_valid && alloc_merge_req_ready) begin
-        alloc_pending_addr = take_block(merge_alloc_req.pool, merge_alloc_req.size_class);
+        alloc_pending_addr = take_block(merge_alloc_req.pool, merge_alloc_req.size_class, alloc_pending_page);
+        alloc_pending_page &= merge_alloc_req.mode == ALLOC_HOLD;
         alloc_wait <= 1 + ($urandom % ALLOC_LATENCY);
       end else if (alloc_wait > 0) begin
         alloc_wait <= alloc_wait - 1;
       end else if (alloc_wait == 0) begin
         alloc_merge_rsp_valid <= 1'b1;
         alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_pending_addr);
+        alloc_merge_rsp_page  <= alloc_pending_page;
         alloc_wait            <= -1;
       end
       while ((reclaim.size() > 0) && (reclaim[0].due <= cycle)) begin
         free_list[reclaim[0].pool][reclaim[0].size_class].push_back(reclaim[0].addr);
         void'(reclaim.pop_front());
       end
+      alloc_merge_quiet <= (reclaim.size() == 0) && !(merge_alloc_free_valid && alloc_merge_free_ready);
     end
   end
 `endif
