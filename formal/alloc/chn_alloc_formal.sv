@@ -51,6 +51,10 @@ module chn_alloc_formal
   alloc_req_t                                                req;
   logic                                                      rsp_valid;
   logic        [POOL_ADDR_W-1:0]                             rsp_addr;
+  logic                                                      rsp_page;
+  logic                                                      rsp_lent;
+  logic        [  NUM_POOLS-1:0]                             lent;
+  logic                                                      quiet;
   logic                                                      free_ready;
   free_req_t                                                 free_req;
   logic        [  ADDR_BITS-1:0]                             free_addr;
@@ -63,6 +67,7 @@ module chn_alloc_formal
   assign req.vrf             = VRF_W'(env_req_vrf);
   assign req.pool            = POOL_C2;
   assign req.size_class      = CLASS_W'(env_req_class);
+  assign req.mode            = ALLOC_HOLD;
   assign free_req.vrf        = VRF_W'(env_free_vrf);
   assign free_req.pool       = POOL_C2;
   assign free_req.size_class = CLASS_W'(env_free_class);
@@ -86,14 +91,18 @@ module chn_alloc_formal
       .upd_alloc_charge_len     ('0),
       .alloc_upd_charge_done    (charge_done),
       .alloc_upd_charge_code    (charge_code),
-      .delta_alloc_release_valid(1'b0),
-      .delta_alloc_release_vrf  ('0),
-      .delta_alloc_release_len  ('0),
+      .merge_alloc_release_valid(1'b0),
+      .merge_alloc_release_vrf  ('0),
+      .merge_alloc_release_pages('0),
       .merge_alloc_req_valid    (env_req_valid),
       .alloc_merge_req_ready    (req_ready),
       .merge_alloc_req          (req),
       .alloc_merge_rsp_valid    (rsp_valid),
       .alloc_merge_rsp_addr     (rsp_addr),
+      .alloc_merge_rsp_page     (rsp_page),
+      .alloc_merge_rsp_lent     (rsp_lent),
+      .alloc_merge_lent         (lent),
+      .alloc_merge_quiet        (quiet),
       .merge_alloc_free_valid   (env_free_valid),
       .alloc_merge_free_ready   (free_ready),
       .merge_alloc_free         (free_req),

@@ -76,12 +76,16 @@ module tb;
   status_e                                                   charge_code;
   logic                                                      release_valid;
   logic        [      VRF_W-1:0]                             release_vrf;
-  logic        [      LEN_W-1:0]                             release_len;
+  pool_pages_t                                               release_pages;
   logic                                                      req_valid;
   logic                                                      req_ready;
   alloc_req_t                                                req;
   logic                                                      rsp_valid;
   logic        [POOL_ADDR_W-1:0]                             rsp_addr;
+  logic                                                      rsp_page;
+  logic                                                      rsp_lent;
+  logic        [  NUM_POOLS-1:0]                             lent;
+  logic                                                      quiet;
   logic                                                      free_valid;
   logic                                                      free_ready;
   free_req_t                                                 free_req;
@@ -109,14 +113,18 @@ module tb;
       .upd_alloc_charge_len     (charge_len),
       .alloc_upd_charge_done    (charge_done),
       .alloc_upd_charge_code    (charge_code),
-      .delta_alloc_release_valid(release_valid),
-      .delta_alloc_release_vrf  (release_vrf),
-      .delta_alloc_release_len  (release_len),
+      .merge_alloc_release_valid(release_valid),
+      .merge_alloc_release_vrf  (release_vrf),
+      .merge_alloc_release_pages(release_pages),
       .merge_alloc_req_valid    (req_valid),
       .alloc_merge_req_ready    (req_ready),
       .merge_alloc_req          (req),
       .alloc_merge_rsp_valid    (rsp_valid),
       .alloc_merge_rsp_addr     (rsp_addr),
+      .alloc_merge_rsp_page     (rsp_page),
+      .alloc_merge_rsp_lent     (rsp_lent),
+      .alloc_merge_lent         (lent),
+      .alloc_merge_quiet        (quiet),
       .merge_alloc_free_valid   (free_valid),
       .alloc_merge_free_ready   (free_ready),
       .merge_alloc_free         (free_req),
@@ -281,6 +289,7 @@ module tb;
     req.vrf        = VRF_W'(vrf);
     req.pool       = pool_e'(pool);
     req.size_class = CLASS_W'(size_class);
+    req.mode       = ALLOC_HOLD;
     while (!req_ready) @(negedge clk);
     start = cycle;
     @(negedge clk);
@@ -365,7 +374,7 @@ module tb;
     @(negedge clk);
     release_valid = 1'b1;
     release_vrf   = VRF_W'(vrf);
-    release_len   = LEN_W'(len);
+    release_pages = hold_pages(LEN_W'(len));
     @(negedge clk);
     release_valid = 1'b0;
     words = add_charge(LEN_W'(len));
@@ -618,7 +627,7 @@ module tb;
     repeat (7) @(negedge clk);
     release_valid = 1'b1;
     release_vrf   = VRF_W'(0);
-    release_len   = LEN_W'(24);
+    release_pages = hold_pages(LEN_W'(24));
     @(negedge clk);
     release_valid = 1'b0;
     check(charge_done && charge_code == expected, "charge answered in the release cycle");
@@ -651,7 +660,7 @@ module tb;
     repeat (7) @(negedge clk);
     release_valid = 1'b1;
     release_vrf   = VRF_W'(1);
-    release_len   = LEN_W'(32);
+    release_pages = hold_pages(LEN_W'(32));
     @(negedge clk);
     release_valid = 1'b0;
     check(charge_done && charge_code == expected, "charge answered in the other VRF's release cycle");
@@ -913,7 +922,7 @@ module tb;
     charge_len    = '0;
     release_valid = 1'b0;
     release_vrf   = '0;
-    release_len   = '0;
+    release_pages = '0;
     req_valid     = 1'b0;
     req           = '0;
     free_valid    = 1'b0;
