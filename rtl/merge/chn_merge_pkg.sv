@@ -60,6 +60,26 @@ package chn_merge_pkg;
   } build_result_t;
 
   // ===========================================================================
+  // Reserve return
+  // ===========================================================================
+
+  // One lent block of a step per pool. The referrer is the word that holds the block's address: the
+  // group word (G1) of an LF1 segment, the chunk words (C2, C3) of an LF2 or LF3 segment, and the
+  // parent leaf word (LF1, LF2) of a chunk. A parent leaf word can sit in an LF1 or LF2 segment that
+  // is lent in the same step, so its address moves with that segment when leaf pools go first.
+  typedef struct packed {
+    logic                   valid;
+    pool_e                  pool;
+    logic [POOL_ADDR_W-1:0] addr;
+    logic [CLASS_W-1:0]     size_class;
+    logic [POS_COUNT_W-1:0] words;
+    ram_e                   ref_ram;
+    logic [POOL_ADDR_W-1:0] ref_addr;
+    logic [1:0]             ref_lane;
+    logic                   ref_dense;
+  } reloc_rec_t;
+
+  // ===========================================================================
   // Helpers
   // ===========================================================================
 
