@@ -81,15 +81,16 @@ module chn_merge_reloc
   logic       [            2:0]                  ref_count_q;
   logic       [ RAM_DATA_W-1:0]                  commit_data_q;
 
-  // Leaf segments already moved in this run, for chunk parents inside them
-  logic       [  NUM_POOLS-1:0]                  moved_q;
-  logic       [  NUM_POOLS-1:0][POOL_ADDR_W-1:0] moved_addr_q;
+  // Level-1 and level-2 segments already moved in this run
+  logic       [            1:0]                  moved_q;
+  logic       [            1:0][POOL_ADDR_W-1:0] moved_addr_q;
 
   // ===========================================================================
   // Record of the pool in turn
   // ===========================================================================
 
-  pool_e                                         order_pool;
+  reloc_rec_t                                    order_rec;
+  logic                                          order_lent;
   logic                                          order_relocate;
   logic                                          chunk_pool;
   ram_e                                          block_ram;
@@ -99,15 +100,30 @@ module chn_merge_reloc
   // Leaf pools go first, so a chunk is copied after its own words were relocated
   always_comb begin
     case (order_q)
-      3'd0:    order_pool = POOL_LF1;
-      3'd1:    order_pool = POOL_LF2;
-      3'd2:    order_pool = POOL_LF3;
-      3'd3:    order_pool = POOL_C2;
-      default: order_pool = POOL_C3;
+      3'd0: begin
+        order_rec  = reloc_rec[POOL_LF1];
+        order_lent = alloc_merge_lent[POOL_LF1];
+      end
+      3'd1: begin
+        order_rec  = reloc_rec[POOL_LF2];
+        order_lent = alloc_merge_lent[POOL_LF2];
+      end
+      3'd2: begin
+        order_rec  = reloc_rec[POOL_LF3];
+        order_lent = alloc_merge_lent[POOL_LF3];
+      end
+      3'd3: begin
+        order_rec  = reloc_rec[POOL_C2];
+        order_lent = alloc_merge_lent[POOL_C2];
+      end
+      default: begin
+        order_rec  = reloc_rec[POOL_C3];
+        order_lent = alloc_merge_lent[POOL_C3];
+      end
     endcase
   end
 
-  assign order_relocate = reloc_rec[order_pool].valid && alloc_merge_lent[order_pool];
+  assign order_relocate = order_rec.valid && order_lent;
 
   assign chunk_pool = (rec_q.pool == POOL_C2) || (rec_q.pool == POOL_C3);
   assign cover_ram = (rec_q.pool == POOL_C2) ? RAM_COV2 : RAM_COV3;
@@ -125,16 +141,43 @@ module chn_merge_reloc
   assign ref_words = (!chunk_pool && (rec_q.pool != POOL_LF1) && rec_q.ref_dense) ? 3'(DENSE_WORDS) : 3'd1;
 
   // Parent leaf word of a chunk, followed into a segment moved earlier in this run
-  pool_e                   parent_pool;
-  logic                    parent_moved;
-  logic  [POOL_ADDR_W-1:0] parent_offset;
-  logic  [POOL_ADDR_W-1:0] ref_addr;
+  logic                   parent_level2;
+  logic [POOL_ADDR_W-1:0] parent_base;
+  logic [POS_COUNT_W-1:0] parent_words;
+  logic                   parent_moved;
+  logic [POOL_ADDR_W-1:0] parent_offset;
+  logic [POOL_ADDR_W-1:0] ref_addr;
 
-  assign parent_pool = (rec_q.ref_ram == RAM_LF1) ? POOL_LF1 : POOL_LF2;
-  assign parent_offset = rec_q.ref_addr - reloc_rec[parent_pool].addr;
-  assign parent_moved  = chunk_pool && moved_q[parent_pool] && (rec_q.ref_addr >= reloc_rec[parent_pool].addr) &&
-                         (parent_offset < POOL_ADDR_W'(reloc_rec[parent_pool].words));
-  assign ref_addr = parent_moved ? moved_addr_q[parent_pool] + parent_offset : rec_q.ref_addr;
+  assign parent_level2 = rec_q.ref_ram == RAM_LF2;
+  assign parent_base = parent_level2 ? reloc_rec[POOL_LF2].addr : reloc_rec[POOL_LF1].addr;
+  assign parent_words = parent_level2 ? reloc_rec[POOL_LF2].words : reloc_rec[POOL_LF1].words;
+  assign parent_offset = rec_q.ref_addr - parent_base;
+  assign parent_moved  = chunk_pool && moved_q[parent_level2] && (rec_q.ref_addr >= parent_base) &&
+                         (parent_offset < POOL_ADDR_W'(parent_words));
+  assign ref_addr = parent_moved ? moved_addr_q[parent_level2] + parent_offset : rec_q.ref_addr;
+
+  // Queues and responses of the copied RAM and the referrer's RAM
+  logic     [QUEUE_COUNT_W-1:0] copy_queue_count;
+  ram_rsp_t                     copy_rsp_word;
+  logic     [QUEUE_COUNT_W-1:0] ref_queue_count;
+  ram_rsp_t                     ref_rsp_word;
+
+  always_comb begin
+    copy_queue_count = '0;
+    copy_rsp_word    = '0;
+    ref_queue_count  = '0;
+    ref_rsp_word     = '0;
+    for (int unsigned r = 0; r < NUM_RAMS; r++) begin
+      if (copy_ram_q == ram_e'(r)) begin
+        copy_queue_count = ramq_seq_count[r];
+        copy_rsp_word    = ram_merge_rsp[r];
+      end
+      if (rec_q.ref_ram == ram_e'(r)) begin
+        ref_queue_count = ramq_seq_count[r];
+        ref_rsp_word    = ram_merge_rsp[r];
+      end
+    end
+  end
 
   // ===========================================================================
   // Referrer word with the new block address
@@ -146,7 +189,7 @@ module chn_merge_reloc
   leaf_word_t                    ref_leaves;
   logic         [RAM_DATA_W-1:0] ref_new;
 
-  assign ref_rdata  = ram_merge_rsp[rec_q.ref_ram].rdata;
+  assign ref_rdata  = ref_rsp_word.rdata;
   assign ref_code   = code_word_t'(ref_rdata);
   assign ref_sparse = sparse_word_t'(ref_rdata);
   assign ref_leaves = leaf_word_t'(ref_rdata[LEAF_WORD_W-1:0]);
@@ -192,16 +235,16 @@ module chn_merge_reloc
   logic                   alloc_done;
   logic                   copy_last;
 
-  assign copy_rsp = (state_q == ST_COPY) && ram_merge_rsp[copy_ram_q].valid;
+  assign copy_rsp = (state_q == ST_COPY) && copy_rsp_word.valid;
   assign reads_in_flight = push_count_q - rsp_count_q;
 
   // Every read in flight keeps one queue slot free for its write, and a response takes the push port
   assign copy_read = (state_q == ST_COPY) && !copy_rsp && (push_count_q < copy_words_q) &&
-                     ((POS_COUNT_W'(ramq_seq_count[copy_ram_q]) + reads_in_flight) < POS_COUNT_W'(QUEUE_DEPTH));
+                     ((POS_COUNT_W'(copy_queue_count) + reads_in_flight) < POS_COUNT_W'(QUEUE_DEPTH));
   assign copy_last = copy_rsp && ((rsp_count_q + 1'b1) == copy_words_q);
 
-  assign ref_read = (state_q == ST_REF_READ) && (ramq_seq_count[rec_q.ref_ram] < QUEUE_COUNT_W'(QUEUE_DEPTH));
-  assign ref_rsp = (state_q == ST_REF_WAIT) && ram_merge_rsp[rec_q.ref_ram].valid;
+  assign ref_read = (state_q == ST_REF_READ) && (ref_queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH));
+  assign ref_rsp = (state_q == ST_REF_WAIT) && ref_rsp_word.valid;
 
   always_comb begin
     reloc_ramq_push_valid = '0;
@@ -211,7 +254,7 @@ module chn_merge_reloc
       reloc_ramq_push_valid[copy_ram_q]     = 1'b1;
       reloc_ramq_push_req[copy_ram_q].write = 1'b1;
       reloc_ramq_push_req[copy_ram_q].addr  = new_addr_q + POOL_ADDR_W'(rsp_count_q);
-      reloc_ramq_push_req[copy_ram_q].wdata = ram_merge_rsp[copy_ram_q].rdata;
+      reloc_ramq_push_req[copy_ram_q].wdata = copy_rsp_word.rdata;
     end
     if (copy_read) begin
       reloc_ramq_push_valid[copy_ram_q]    = 1'b1;
@@ -298,7 +341,7 @@ module chn_merge_reloc
           if (order_q == ORDER_W'(NUM_POOLS)) begin
             state_q <= ST_DONE;
           end else if (order_relocate) begin
-            rec_q   <= reloc_rec[order_pool];
+            rec_q   <= order_rec;
             state_q <= ST_LOCATE;
           end else begin
             order_q <= order_q + 1'b1;
@@ -374,7 +417,7 @@ module chn_merge_reloc
         end
 
         ST_COMMIT_WAIT: begin
-          if (ramq_seq_count[rec_q.ref_ram] == '0) begin
+          if (ref_queue_count == '0) begin
             if ((ref_count_q + 1'b1) == ref_words) begin
               state_q <= ST_FREE;
             end else begin
@@ -387,10 +430,12 @@ module chn_merge_reloc
         // The allocator takes the lent page back as the reserve
         ST_FREE: begin
           if (alloc_merge_free_ready) begin
-            moved_q[rec_q.pool]      <= 1'b1;
-            moved_addr_q[rec_q.pool] <= new_addr_q;
-            order_q                  <= order_q + 1'b1;
-            state_q                  <= ST_SELECT;
+            if ((rec_q.pool == POOL_LF1) || (rec_q.pool == POOL_LF2)) begin
+              moved_q[rec_q.pool==POOL_LF2]      <= 1'b1;
+              moved_addr_q[rec_q.pool==POOL_LF2] <= new_addr_q;
+            end
+            order_q <= order_q + 1'b1;
+            state_q <= ST_SELECT;
           end
         end
 

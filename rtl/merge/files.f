@@ -6,3 +6,4 @@ rtl/merge/chn_merge_build.sv
 rtl/merge/chn_merge_cover.sv
 rtl/merge/chn_merge_seq.sv
 rtl/merge/chn_merge.sv
+rtl/merge/chn_merge_reloc.sv
