@@ -622,6 +622,30 @@ module tb;
     check(chunk3_word.base == 'h180, "whole path: new level-3 chunk reaches the new segment");
   endtask
 
+  // Top-class blocks in every pool, dense referrers, the longest return
+  task automatic case_largest();
+    clear_case();
+    rec[POOL_LF1] = record(POOL_LF1, 'h100, 4, 16, RAM_G1, 'h1, 0, 1'b0);
+    rec[POOL_C2] = record(POOL_C2, 'h20, 2, 4, RAM_LF1, 'h10f, 3, 1'b0);
+    rec[POOL_LF2] = record(POOL_LF2, 'h100, 6, 64, RAM_C2, 'h20, 0, 1'b1);
+    rec[POOL_C3] = record(POOL_C3, 'h80, 2, 4, RAM_LF2, 'h13f, 0, 1'b0);
+    rec[POOL_LF3] = record(POOL_LF3, 'h40, 6, 64, RAM_C3, 'h80, 0, 1'b1);
+    mem[RAM_G1]['h1] = code_at('h100);
+    mem[RAM_LF1]['h10f] = pointer_at(3, 1'b1, 'h20);
+    mem[RAM_LF2]['h13f] = pointer_at(0, 1'b1, 'h80);
+    for (int word = 0; word < DENSE_WORDS; word++) begin
+      mem[RAM_C2]['h20+word] = code_at('h100 + 16 * word);
+      mem[RAM_C3]['h80+word] = code_at('h40 + 16 * word);
+    end
+    new_addr[POOL_LF1] = 'h40;
+    new_addr[POOL_C2] = 'h60;
+    new_addr[POOL_LF2] = 'h0;
+    new_addr[POOL_C3] = 'h10;
+    new_addr[POOL_LF3] = 'h100;
+    lent = '1;
+    run_case("largest blocks", '1);
+  endtask
+
   // Pools without a record, or whose reserve is home, are left alone
   task automatic case_skip();
     clear_case();
@@ -674,6 +698,7 @@ module tb;
       case_parent_l1();
       case_parent_l2();
       case_path();
+      case_largest();
       case_skip();
       case_none();
     end
