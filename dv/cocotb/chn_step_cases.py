@@ -1,0 +1,731 @@
+# =============================================================================
+# chn_step_cases.py : long entries merged in group steps, retire times
+# =============================================================================
+
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import Lock
+
+from chn_cases import OK_ONLY, all_ports, load, wait_merged
+from chn_env import Env, TestFailure, add, delete
+from chn_model import CODE_FULL, CODE_OK, CODE_QUOTA, prefix_mask
+from chn_model import registers as reg
+from chn_model.commands import NUM_POOLS
+from chn_routes import Churn, Sites, enterprise_table
+
+SEEDS = {
+    "long_over_chunks": 0x5EED0A01,
+    "long_with_vrf_burst": 0x5EED0A02,
+    "sustained_churn": 0x5EED0A03,
+    "share_in_long_merge": 0x5EED0A04,
+}
+
+LF1, C2, LF2, C3, LF3 = range(NUM_POOLS)
+
+PAGE_WORDS    = (16, 4, 64, 4, 64)
+UPDATE_LIMIT  = 16000
+PERIOD        = 4000
+OK_OR_FULL    = (CODE_OK, CODE_FULL)
+DECIDED       = (CODE_OK, CODE_QUOTA, CODE_FULL)
+LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
+
+
+def is_long(length):
+    return 1 <= length <= 9
+
+
+def length_class(length):
+    for shortest, longest in LENGTH_CLASSES:
+        if shortest <= length <= longest:
+            return f"len{shortest}" if shortest == longest else f"len{shortest}_{longest}"
+    raise ValueError(length)
+
+
+def in_target(length):
+    return 16 <= length <= 24
+
+
+async def start(dut, name):
+    env = Env(dut, SEEDS[name])
+    await env.start()
+    return env, random.Random(SEEDS[name] + 1)
+
+
+def lookup_source(env, generator, picks):
+    """picks() gives (vrf, address); rpf2 adds a source from the same picks."""
+
+    def source():
+        vrf, address = picks()
+        if not env.rpf:
+            return (vrf, address)
+        return (vrf, address, picks()[1], generator.randrange(4))
+
+    return source
+
+
+# -----------------------------------------------------------------------------
+# Retire times
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Entry:
+    command: object
+    commit: int
+    retire: int = None
+    credit: str = ""
+
+    @property
+    def length(self):
+        return self.command.length
+
+    @property
+    def long(self):
+        return is_long(self.command.length)
+
+    @property
+    def took(self):
+        return None if self.retire is None else self.retire - self.commit
+
+
+class RetireWatch:
+    """Retire times measured from the commit to the MERGES count that retires the entry.
+
+    MERGES and DELTA_OCC are read back to back over APB, so a retirement is
+    dated by the read that first counts it, a few cycles late at most. The
+    counter does not name the entry, so a count is credited as below and each
+    entry keeps how it was credited:
+
+    exact    only one entry was pending, or as many as were counted
+    newest   several short entries were pending; the newest is credited, which
+             leaves the older ones pending longer, so their times are upper bounds
+    held     a long entry was pending too and the LF1 charge of its VRF showed it
+             still held pages that no pending short add can hold, so it had not
+             retired
+    assumed  as held, but the charge could not show it; the long entry is taken
+             to retire after the shorts beside it
+
+    Every command sent while the watch runs goes through send(), and no command
+    is sent on a key that may still be pending, so every ok status takes a new
+    entry and every entry retires exactly once.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.lock = Lock()
+        self.sent = []
+        self.pending = []
+        self.retired = []
+        self.refused = []
+        self.merges = None
+        self.occupancy = 0
+        self.peak = 0
+        self.running = False
+        self.task = None
+
+    # -------------------------------------------------------------------------
+    # Access
+    # -------------------------------------------------------------------------
+
+    async def read(self, address):
+        async with self.lock:
+            value = await self.env.read(address)
+            return value, self.env.apb_accesses[-1][0]
+
+    async def write(self, address, data):
+        async with self.lock:
+            await self.env.write(address, data)
+
+    async def send(self, command, expect=OK_OR_FULL):
+        record = await self.env.send(command, expect=expect, wait=False)
+        self.sent.append(record)
+        return record
+
+    async def run(self):
+        self.merges = (await self.read(reg.MERGES))[0]
+        self.running = True
+        self.task = cocotb.start_soon(self._poll())
+
+    async def stop(self):
+        self.running = False
+        while self.task is not None and not self.task.done():
+            await self.env.cycles(1)
+
+    # -------------------------------------------------------------------------
+    # Polling and credit
+    # -------------------------------------------------------------------------
+
+    async def _poll(self):
+        while self.running:
+            merges, cycle = await self.read(reg.MERGES)
+            occupancy, _ = await self.read(reg.DELTA_OCC)
+            held = None
+            longs = [entry for entry in self.pending if entry.long and entry.command.is_set]
+            if longs:
+                vrf = longs[0].command.vrf
+                held = (vrf, (await self.read(reg.pool_usage(vrf, LF1)))[0] >> 16)
+            self._admit(cycle + 8)
+            self._credit((merges - self.merges) & 0xFFFFFFFF, cycle, held)
+            self.merges = merges
+            self.occupancy = occupancy & 0x1FF
+            self.peak = max(self.peak, self.occupancy)
+
+    def _admit(self, before):
+        waiting = []
+        for record in self.sent:
+            if record.status is None or record.status_cycle >= before:
+                waiting.append(record)
+            elif record.status.code == CODE_OK:
+                self.pending.append(Entry(record.command, record.status_cycle))
+            else:
+                self.refused.append(record)
+        self.sent = waiting
+
+    def _credit(self, count, cycle, held):
+        candidates = [entry for entry in self.pending if entry.commit < cycle]
+        if count > len(candidates):
+            self.env.error(f"MERGES counted {count} retirements with {len(candidates)} entries pending")
+            count = len(candidates)
+        long_held = False
+        if held is not None:
+            vrf, charge = held
+            shorts = [entry for entry in self.pending if not entry.long and entry.command.vrf == vrf]
+            long_held = charge > PAGE_WORDS[LF1] * sum(1 for entry in shorts if entry.command.is_set and entry.length)
+        exact = count == len(candidates)
+        for _ in range(count):
+            shorts = [entry for entry in candidates if not entry.long]
+            if shorts:
+                entry = max(shorts, key=lambda item: item.commit)
+                if exact:
+                    entry.credit = "exact"
+                elif len(shorts) < len(candidates):
+                    entry.credit = "held" if long_held else "assumed"
+                else:
+                    entry.credit = "newest"
+            else:
+                entry = min(candidates, key=lambda item: item.commit)
+                entry.credit = "exact" if exact else "newest"
+            entry.retire = cycle
+            candidates.remove(entry)
+            self.pending.remove(entry)
+            self.retired.append(entry)
+
+    # -------------------------------------------------------------------------
+    # Queries
+    # -------------------------------------------------------------------------
+
+    def keys_pending(self):
+        keys = {record.command.key for record in self.sent}
+        return keys | {entry.command.key for entry in self.pending}
+
+    async def drained(self, limit):
+        begin = self.env.cycle
+        while self.sent or self.pending or self.occupancy:
+            if self.env.cycle - begin > limit:
+                raise TestFailure(
+                    f"{len(self.pending)} entries pending and DELTA_OCC {self.occupancy} after {limit} cycles"
+                )
+            await self.env.cycles(16)
+        await self.env.cycles(64)
+        if self.pending or self.occupancy:
+            self.env.error(f"DELTA_OCC {self.occupancy} with {len(self.pending)} entries pending after draining")
+
+    def check_target(self, entries, name):
+        """Every /16 to /24 entry against the update target."""
+        worst = None
+        for entry in entries:
+            if entry.retire is None or not in_target(entry.length):
+                continue
+            if worst is None or entry.took > worst.took:
+                worst = entry
+            if entry.took > UPDATE_LIMIT:
+                self.env.error(
+                    f"{name}: {entry.command} committed in cycle {entry.commit} retired {entry.took} cycles later "
+                    f"(credit {entry.credit}), over {UPDATE_LIMIT}"
+                )
+        return worst
+
+    def summary(self, entries):
+        worst = {}
+        credits = {}
+        for entry in entries:
+            if entry.retire is None:
+                continue
+            name = length_class(entry.length)
+            worst[name] = max(worst.get(name, 0), entry.took)
+            credits[entry.credit] = credits.get(entry.credit, 0) + 1
+        return worst, credits
+
+
+# -----------------------------------------------------------------------------
+# Short entries committed during a long one
+# -----------------------------------------------------------------------------
+
+
+class ShortStream:
+    """/16 to /24 adds and deletes, one command a period, in both VRFs."""
+
+    def __init__(self, env, watch, generator, long_range, nh):
+        self.env = env
+        self.watch = watch
+        self.generator = generator
+        self.long_range = long_range
+        self.nh = nh
+        self.added = []
+        self.sent = 0
+        self.full = 0
+
+    def _key(self):
+        base, span = self.long_range
+        vrf = self.generator.randrange(self.env.num_vrf)
+        length = self.generator.randint(16, 24)
+        inside = vrf == 0 and self.generator.random() < 0.6
+        while True:
+            address = self.generator.getrandbits(32)
+            if inside:
+                address = (base & prefix_mask(span)) | (address & ~prefix_mask(span) & 0xFFFFFFFF)
+            elif vrf == 0 and (address ^ base) & prefix_mask(span) == 0:
+                continue
+            key = (vrf, length, address & prefix_mask(length))
+            if key not in self.watch.keys_pending() and self.env.table.route(*key) is None:
+                return key
+
+    async def one(self):
+        pending = self.watch.keys_pending()
+        settled = [key for key in self.added[:-2] if key not in pending]
+        if settled and self.generator.random() < 0.45:
+            key = self.generator.choice(settled)
+            self.added.remove(key)
+            command = delete(*key)
+        else:
+            key = self._key()
+            self.nh += 1
+            command = add(*key, self.nh)
+            self.added.append(key)
+        self.sent += 1
+        return await self.watch.send(command)
+
+    async def cleanup(self, period=PERIOD):
+        """Deletes of the routes the stream added, at the same rate."""
+        while self.added:
+            begin = self.env.cycle
+            key = self.added.pop(0)
+            while key in self.watch.keys_pending():
+                await self.env.cycles(16)
+            record = await self.watch.send(delete(*key), expect=OK_ONLY)
+            await self.env.wait_status(record.command.seq)
+            while self.env.cycle - begin < period:
+                await self.env.cycles(16)
+
+    async def during(self, until, period=PERIOD):
+        """One command a period until until() holds; full answers are counted and left."""
+        while not until():
+            begin = self.env.cycle
+            record = await self.one()
+            while record.status is None and not until():
+                await self.env.cycles(8)
+            if record.status is not None and record.status.code == CODE_FULL:
+                self.full += 1
+                if record.command.is_set:
+                    self.added.remove(record.command.key)
+                else:
+                    self.added.append(record.command.key)
+            while self.env.cycle - begin < period and not until():
+                await self.env.cycles(16)
+
+
+# -----------------------------------------------------------------------------
+# 2. /4 and /1 adds over level-2 chunks
+# -----------------------------------------------------------------------------
+
+
+async def load_chunks(env, generator, blocks, nh, batch=16, budget=600000):
+    """One /24 a /16 block, in batches that merge before the next, until the pools refuse."""
+    placed = []
+    begin = env.cycle
+    for first in range(0, len(blocks), batch):
+        routes = {(0, 24, block << 16 | generator.randrange(256) << 8): nh + first + index
+                  for index, block in enumerate(blocks[first:first + batch])}
+        records = await load(env, routes, expect=DECIDED)
+        placed += [record.command.key for record in records if record.status.code == CODE_OK]
+        await wait_merged(env, limit=200000)
+        if all(record.status.code != CODE_OK for record in records) or env.cycle - begin > budget:
+            break
+    return placed
+
+
+async def long_with_shorts(env, watch, stream, command, name):
+    """One long entry, shorts at the sustained rate until it retires, then drain."""
+    record = await watch.send(command, expect=OK_ONLY)
+    await env.wait_status(record.command.seq)
+    first = len(watch.retired)
+
+    def long_retired():
+        return any(entry.command.seq == command.seq for entry in watch.retired[first:])
+
+    await env.cycles(stream.generator.randrange(200, 1200))
+    before = stream.sent
+    await stream.during(long_retired)
+    await watch.drained(limit=400000)
+    entries = watch.retired[first:]
+    long_entry = next(entry for entry in entries if entry.command.seq == command.seq)
+    worst = watch.check_target(entries, name)
+    worst_text = f"{worst.took} cycles ({worst.command}, credit {worst.credit})" if worst else "none"
+    env.log.info(
+        "%s: %s retired %d cycles after its commit (credit %s), %d shorts sent during it, %d full, "
+        "worst /16 to /24 retire %s",
+        name,
+        command,
+        long_entry.took,
+        long_entry.credit,
+        stream.sent - before,
+        stream.full,
+        worst_text,
+    )
+    if stream.sent - before < 4:
+        env.error(f"{name}: only {stream.sent - before} short commands were sent while the long entry merged")
+    return entries
+
+
+async def long_over_chunks(dut, most=1024):
+    env, generator = await start(dut, "long_over_chunks")
+
+    # LF1 room kept for the hold of the /1 (32 pages and the reserve page) and for VRF 1
+    lf1_room = 33 * PAGE_WORDS[LF1] + 96
+    for pool, room in ((LF1, lf1_room), (C2, 32), (LF2, 256)):
+        await env.write(reg.pool_limit(0, pool), (env.map.pool_words[pool] - room) << 16)
+    blocks = generator.sample(range(0x1000, 0x2000), most)
+    begin = env.cycle
+    placed = await load_chunks(env, generator, blocks, nh=2000)
+    used = [(await env.read(reg.pool_usage(0, pool))) & 0xFFFF for pool in range(NUM_POOLS)]
+    env.log.info("%d /24 chunks under 16.0.0.0/4 in %d cycles, VRF 0 uses %s", len(placed), env.cycle - begin, used)
+    if len(placed) < 64:
+        env.error(f"only {len(placed)} /24 chunks placed under 16.0.0.0/4")
+    for pool in range(NUM_POOLS):
+        await env.write(reg.pool_limit(0, pool), env.map[reg.pool_limit(0, pool)].reset)
+
+    chunk_addresses = [prefix | generator.randrange(256) for (_, _, prefix) in placed]
+
+    def picks():
+        draw = generator.random()
+        if draw < 0.4:
+            return (0, generator.choice(chunk_addresses))
+        if draw < 0.7:
+            return (0, generator.getrandbits(32))
+        if draw < 0.85:
+            return (0, 0x10000000 | generator.getrandbits(28))
+        return (1, generator.getrandbits(32))
+
+    all_ports(env, lookup_source(env, generator, picks))
+    await env.cycles(300)
+    watch = RetireWatch(env)
+    await watch.run()
+
+    # The /1 goes first, because its 32-page hold fits only beside the chunks, not beside its own segments
+    stream = ShortStream(env, watch, generator, (0x00000000, 1), nh=3000)
+    slash1 = await long_with_shorts(env, watch, stream, add(0, 1, 0x00000000, 2901), "/1")
+    await stream.cleanup()
+    stream = ShortStream(env, watch, generator, (0x10000000, 4), nh=5000)
+    slash4 = await long_with_shorts(env, watch, stream, add(0, 4, 0x10000000, 2900), "/4")
+    await stream.cleanup()
+    await watch.drained(limit=200000)
+    await watch.stop()
+    worst, credits = watch.summary(slash4 + slash1)
+    env.log.info("long over %d chunks: worst retire per class %s, credits %s", len(placed), worst, credits)
+    await env.drain_lookups()
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# 3. A /1 in progress with short entries of every other VRF
+# -----------------------------------------------------------------------------
+
+
+def full_groups(first_group, groups, vrf=0):
+    """/24 routes under every /16 of whole level-1 groups (a group is a /10)."""
+    keys = []
+    for group in range(first_group, first_group + groups):
+        for position in range(64):
+            block = group << 6 | position
+            keys.append((vrf, 24, block << 16 | (position * 7 % 256) << 8))
+    return keys
+
+
+def heavy_slash17(base, vrf=1):
+    """A /16 whose level-2 segment is full, with a level-3 chunk under each /24 of its lower half."""
+    keys = [(vrf, 25, base | index << 8) for index in range(128)]
+    keys += [(vrf, 24, base | index << 8) for index in range(128, 256)]
+    return keys
+
+
+async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
+    env, generator = await start(dut, "long_with_vrf_burst")
+    heavy = 0x0A0B0000
+    chunks = full_groups(0x040, 4)
+    routes = {key: 4000 + index for index, key in enumerate(chunks)}
+    routes.update({key: 5000 + index % 2 for index, key in enumerate(heavy_slash17(heavy))})
+    begin = env.cycle
+    items = list(routes.items())
+    for first in range(0, len(items), 16):
+        await load(env, dict(items[first:first + 16]))
+        await wait_merged(env, limit=200000)
+    env.log.info("%d routes loaded in %d cycles: 4 level-1 groups of 64 chunks in VRF 0, a full /16 in VRF 1",
+                 len(routes), env.cycle - begin)
+
+    chunk_addresses = [prefix | generator.randrange(256) for (_, _, prefix) in chunks]
+
+    def picks():
+        draw = generator.random()
+        if draw < 0.35:
+            return (0, generator.choice(chunk_addresses))
+        if draw < 0.55:
+            return (0, generator.getrandbits(32))
+        return (1, heavy | generator.getrandbits(16))
+
+    all_ports(env, lookup_source(env, generator, picks))
+    await env.cycles(300)
+    watch = RetireWatch(env)
+    await watch.run()
+    slash17 = (1, 17, heavy)
+
+    # The reduced build has one other VRF, so a burst is one /17 in VRF 1, then with a VRF 0 /24 beside it
+    long_command = add(0, 1, 0x00000000, 4900)
+    await watch.send(long_command, expect=OK_ONLY)
+    await env.wait_status(long_command.seq)
+    bursts = []
+    nh = 5100
+    for round_index in range(rounds):
+        await env.cycles(generator.randrange(300, 3000))
+        nh += 1
+        command = add(*slash17, nh) if round_index % 2 == 0 else delete(*slash17)
+        group = [await watch.send(command, expect=OK_ONLY)]
+        if round_index >= rounds // 2:
+            key = (0, 24, (0x0400 + generator.randrange(256)) << 16 | generator.randrange(256) << 8)
+            if env.table.route(*key) is None and key not in watch.keys_pending():
+                group.append(await watch.send(add(*key, nh), expect=OK_OR_FULL))
+        bursts.append(group)
+        while any(record.status is None for record in group):
+            await env.cycles(8)
+        seqs = {record.command.seq for record in group if record.status.code == CODE_OK}
+        while any(entry.command.seq in seqs for entry in watch.pending) or watch.sent:
+            await env.cycles(16)
+        if any(entry.command.seq == long_command.seq for entry in watch.retired):
+            break
+    burst_seqs = {record.command.seq for group in bursts for record in group}
+    burst_entries = [entry for entry in watch.retired if entry.command.seq in burst_seqs]
+    if not any(entry.command.seq == long_command.seq for entry in watch.pending):
+        env.error(f"the /1 retired during the bursts, so only {len(burst_entries)} shorts met it")
+    worst = watch.check_target(burst_entries, "VRF burst")
+    for entry in burst_entries:
+        env.log.info("burst: %s retired %d cycles after its commit (credit %s)", entry.command, entry.took, entry.credit)
+    env.log.info(
+        "VRF burst during the /1: worst retire %s of %d shorts",
+        f"{worst.took} cycles ({worst.command}, credit {worst.credit})" if worst else "none",
+        len(burst_entries),
+    )
+
+    # Sustained rate: the heavy /17 in turn with other shorts, one command a period, while long entries run
+    stream = ShortStream(env, watch, generator, (0x00000000, 1), nh=6000)
+    first = len(watch.retired)
+    sent = 0
+    heavy_present = env.table.route(*slash17) is not None
+    long_commands = [long_command, delete(0, 1, 0x00000000)]
+    long_index = 0
+    while sent < sustained_limit:
+        if not any(entry.long for entry in watch.pending) and not any(
+            record.command.length < 10 for record in watch.sent
+        ):
+            long_index += 1
+            if long_index >= len(long_commands):
+                break
+            record = await watch.send(long_commands[long_index], expect=OK_ONLY)
+            await env.wait_status(record.command.seq)
+        begin = env.cycle
+        if sent % 3 == 0 and slash17 not in watch.keys_pending():
+            nh += 1
+            command = delete(*slash17) if heavy_present else add(*slash17, nh)
+            heavy_present = not heavy_present
+            record = await watch.send(command, expect=OK_ONLY)
+        else:
+            record = await stream.one()
+        sent += 1
+        await env.wait_status(record.command.seq)
+        if record.status.code == CODE_FULL:
+            stream.full += 1
+        while env.cycle - begin < PERIOD:
+            await env.cycles(16)
+    await watch.drained(limit=400000)
+    await watch.stop()
+    entries = watch.retired[first:]
+    worst = watch.check_target(entries, "sustained beside a long entry")
+    summary, credits = watch.summary(entries)
+    env.log.info(
+        "sustained beside long entries: %d commands, %d full, worst /16 to /24 retire %s, per class %s, credits %s",
+        sent,
+        stream.full,
+        f"{worst.took} cycles ({worst.command}, credit {worst.credit})" if worst else "none",
+        summary,
+        credits,
+    )
+    await env.drain_lookups()
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# 4. Sustained churn at full lookup load
+# -----------------------------------------------------------------------------
+
+
+async def sustained_churn(dut, commands=300, base_routes=120):
+    env, generator = await start(dut, "sustained_churn")
+    churner = Churn("churn", vrfs=tuple(range(env.num_vrf)))
+    churner.generator = random.Random(SEEDS["sustained_churn"])
+    churner.sites = {vrf: Sites(churner.generator) for vrf in churner.vrfs}
+    base = {}
+    for vrf in churner.vrfs:
+        table, sites = enterprise_table("churn", vrf, base_routes, generator=churner.generator)
+        churner.sites[vrf] = sites
+        base.update(table)
+    await load(env, base, expect=DECIDED)
+    await wait_merged(env, limit=200000)
+
+    def picks():
+        vrf = generator.randrange(env.num_vrf)
+        return (vrf, churner.address(vrf))
+
+    all_ports(env, lookup_source(env, generator, picks))
+    await env.cycles(300)
+    await env.write(reg.DELTA_PEAK, 0)
+    watch = RetireWatch(env)
+    await watch.run()
+
+    # A refused command is sent again in the next period in place of a new one
+    begin = env.cycle
+    retry = None
+    counts = {"sent": 0, "retried": 0, "full": 0, "quota": 0}
+    while counts["sent"] < commands:
+        slot = env.cycle
+        if retry is not None:
+            command = retry
+            command.seq = 0
+            counts["retried"] += 1
+        else:
+            while True:
+                kind, key, nh = churner.pick(set(env.table.active()))
+                if key not in watch.keys_pending():
+                    break
+            command = add(*key, nh) if kind == "set" else delete(*key)
+        record = await watch.send(command, expect=DECIDED)
+        counts["sent"] += 1
+        await env.wait_status(record.command.seq)
+        retry = None
+        if record.status.code != CODE_OK:
+            counts["full" if record.status.code == CODE_FULL else "quota"] += 1
+            env.log.info("%s refused %s in cycle %d", record.command, record.status.name, record.status_cycle)
+            retry = record.command
+        while env.cycle - slot < PERIOD:
+            await env.cycles(16)
+    span = env.cycle - begin
+    await watch.drained(limit=200000)
+    await watch.stop()
+    peak = await env.read(reg.DELTA_PEAK) & 0x1FF
+    worst, credits = watch.summary(watch.retired)
+    target = watch.check_target(watch.retired, "sustained churn")
+    refusals = counts["full"] + counts["quota"]
+    if refusals:
+        env.error(
+            f"sustained churn: {refusals} of {counts['sent']} commands refused "
+            f"({counts['full']} full, {counts['quota']} quota) at one command every {PERIOD} cycles"
+        )
+    if peak < watch.peak:
+        env.error(f"DELTA_PEAK reads {peak}, DELTA_OCC was seen at {watch.peak}")
+    results = sum(state.results for state in env.port)
+    fields = [
+        f"commands={counts['sent']}",
+        f"cycles={span}",
+        f"ok={len(watch.retired)}",
+        f"full={counts['full']}",
+        f"quota={counts['quota']}",
+        f"retried={counts['retried']}",
+        f"peak_occupancy={max(peak, watch.peak)}",
+    ]
+    fields += [f"worst_{name}={worst.get(name, 'none')}" for name in (length_class(low) for low, _ in LENGTH_CLASSES)]
+    fields += [f"credit_{name}={count}" for name, count in sorted(credits.items())]
+    fields += [f"lookups={results}"]
+    env.log.info("sustained-summary %s", " ".join(fields))
+    if target is not None:
+        env.log.info("worst /16 to /24: %s committed in cycle %d, credit %s", target.command, target.commit, target.credit)
+    await env.drain_lookups()
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# 5. Lookup share while a long merge asks for every slot
+# -----------------------------------------------------------------------------
+
+
+async def share_in_long_merge(dut, window=3000, shares=(8, 4, 16, 8)):
+    env, generator = await start(dut, "share_in_long_merge")
+
+    def picks():
+        return (generator.randrange(env.num_vrf), generator.getrandbits(32))
+
+    all_ports(env, lookup_source(env, generator, picks))
+    await env.cycles(200)
+    pair = 2 if env.rpf else 1
+
+    # Every window lies inside one /1 merge: MERGES does not move and DELTA_OCC stays at 1 across it
+    command = add(0, 1, 0x00000000, 7001)
+    record = await env.send(command, expect=OK_ONLY)
+    await env.cycles(400)
+    checked = 0
+    for share in shares:
+        await env.write(reg.MERGE_SHARE, share)
+        await env.cycles(100)
+        merges = await env.read(reg.MERGES)
+        occupancy = await env.read(reg.DELTA_OCC) & 0x1FF
+        begin = env.cycle
+        await env.cycles(window)
+        end = env.cycle
+        after = await env.read(reg.MERGES)
+        occupancy_after = await env.read(reg.DELTA_OCC) & 0x1FF
+        if after != merges or occupancy != 1 or occupancy_after != 1:
+            env.error(f"MERGE_SHARE {share}: the /1 committed in cycle {record.status_cycle} was not pending "
+                      f"across the window (MERGES {merges} to {after}, DELTA_OCC {occupancy} to {occupancy_after})")
+            continue
+
+        # Slots that no lookup took went to the merge engine or stayed idle, so the merge share is an upper bound
+        accepted = sum(1 for state in env.port for accept in state.accepts if begin <= accept < end)
+        slots = end - begin
+        lookup_share = accepted * pair / slots
+        merge_share = 1 - lookup_share
+        slack = pair * 4 / slots
+        env.log.info(
+            "MERGE_SHARE %d, /1 pending since cycle %d: lookups %.4f of %d slots, merge engine at most %.4f "
+            "(1/N = %.4f)",
+            share,
+            record.status_cycle,
+            lookup_share,
+            slots,
+            merge_share,
+            1 / share,
+        )
+        if share >= 8 and lookup_share < 7 / 8:
+            env.error(f"MERGE_SHARE {share}: lookups kept {lookup_share:.4f} of the slots, under 7/8")
+        if lookup_share < (share - 1) / share - slack:
+            env.error(f"MERGE_SHARE {share}: lookups kept {lookup_share:.4f} of the slots, under (N-1)/N")
+        if merge_share < 1 / share - slack:
+            env.error(
+                f"MERGE_SHARE {share}: lookups took {lookup_share:.4f} of the slots with a long entry pending, "
+                f"which leaves the merge engine under 1/N = {1 / share:.4f}"
+            )
+        checked += 1
+
+    # The rest of the /1 runs without lookups, so that it retires soon
+    await env.write(reg.MERGE_SHARE, 8)
+    await env.drain_lookups()
+    merged = await wait_merged(env, limit=400000)
+    env.log.info("the /1 retired %d cycles after the lookups stopped, %d windows checked", merged, checked)
+    env.check()

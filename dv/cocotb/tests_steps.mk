@@ -1,0 +1,8 @@
+# =============================================================================
+# tests_steps.mk : long entries in group steps, tests of both builds
+# =============================================================================
+
+COCOTB_MODULES_lpm4 += test_lpm4_steps
+COCOTB_TESTS_lpm4   += test_long_over_chunks test_long_with_vrf_burst test_sustained_churn test_share_in_long_merge
+COCOTB_MODULES_rpf2 += test_rpf2_steps
+COCOTB_TESTS_rpf2   += test_long_over_chunks test_long_with_vrf_burst test_sustained_churn test_share_in_long_merge
