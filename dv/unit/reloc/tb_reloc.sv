@@ -705,8 +705,12 @@ module tb;
 
     $display("Copy-back time in cycles, start to done (token every cycle, one in %0d, random pops):", TOKEN_GAP);
     foreach (case_cycles[name]) begin
-      $display("  %s%s %6d %6d %6d", name, {(22 - name.len()) {" "}}, case_cycles[name][0], case_cycles[name][1],
-               case_cycles[name][2]);
+      string label;
+      label = name;
+      while (label.len() < 22) begin
+        label = {label, " "};
+      end
+      $display("  %s %6d %6d %6d", label, case_cycles[name][0], case_cycles[name][1], case_cycles[name][2]);
     end
     finish();
   end
