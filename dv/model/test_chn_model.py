@@ -3,14 +3,19 @@
 # =============================================================================
 
 from chn_model import (
+    CODE_FULL,
+    CODE_OK,
+    CODE_QUOTA,
     OP_ADD,
     OP_DELETE,
     OP_MODIFY,
     Command,
     NextHopPortTable,
+    PoolState,
     RouteTable,
     Status,
     charge,
+    hold_pages,
     is_malformed,
     rpf_verdict,
 )
@@ -90,6 +95,65 @@ def test_charges():
     assert charge(16) == (8, 0, 0, 0, 0)
     assert charge(24) == (8, 4, 32, 0, 0)
     assert charge(32) == (8, 4, 32, 4, 32)
+
+
+def test_holds():
+    assert hold_pages(0) == (0, 0, 0, 0, 0)
+    assert [hold_pages(length)[0] for length in range(1, 7)] == [32, 16, 8, 4, 2, 1]
+    assert hold_pages(9) == (1, 0, 0, 0, 0)
+    assert hold_pages(16) == (1, 0, 0, 0, 0)
+    assert hold_pages(17) == hold_pages(24) == (1, 1, 1, 0, 0)
+    assert hold_pages(25) == hold_pages(32) == (1, 1, 1, 1, 1)
+
+
+def two_vrfs(free=(63, 256, 32, 256, 16)):
+    zero = [[0] * 5 for _ in range(2)]
+    maximum = [[1024, 1024, 2048, 1024, 1024] for _ in range(2)]
+    return PoolState([row[:] for row in zero], [row[:] for row in zero], [row[:] for row in zero], maximum,
+                     list(free))
+
+
+def test_quota_at_the_limit():
+    state = two_vrfs()
+    state.owned[0][2] = 3
+    state.maximum[0][2] = 4 * 64
+    assert state.decide(0, 24) == CODE_OK
+    state.grant(0, 24)
+    assert state.decide(0, 24) == CODE_QUOTA
+    assert state.decide(0, 16) == CODE_OK
+    assert state.decide(1, 24) == CODE_OK
+    state.maximum[0][2] = 5 * 64 - 1
+    assert state.decide(0, 24) == CODE_QUOTA
+
+
+def test_full_with_minimums():
+    state = two_vrfs(free=(63, 256, 3, 256, 16))
+    assert state.decide(0, 24) == CODE_OK
+    state.grant(0, 24)
+    assert state.decide(0, 24) == CODE_OK
+    state.grant(0, 24)
+    assert state.decide(1, 24) == CODE_FULL
+    assert state.decide(1, 16) == CODE_OK
+    state = two_vrfs(free=(63, 256, 3, 256, 16))
+    state.minimum[1][2] = 130
+    state.owned[1][2] = 1
+    assert state.unmet_minimum(1, 2) == 2
+    assert state.decide(0, 24) == CODE_FULL
+    assert state.decide(1, 24) == CODE_OK
+    state.grant(1, 24)
+    assert state.decide(1, 24) == CODE_OK
+    state.grant(1, 24)
+    assert state.decide(1, 24) == CODE_FULL
+
+
+def test_registers_to_pages():
+    usage = [[(64 << 16) | 32, 4, (64 << 16) | 128, 0, 0], [0] * 5]
+    limits = [[(1024 << 16) | 16] * 5, [1024 << 16] * 5]
+    state = PoolState.from_registers(usage, limits, [1008, 1020, 1920, 1024, 1024])
+    assert state.owned[0] == [2, 1, 2, 0, 0]
+    assert state.held[0] == [4, 0, 1, 0, 0]
+    assert state.free == [63, 255, 30, 256, 16]
+    assert state.unmet_minimum(0, 0) == 0 and state.unmet_minimum(0, 1) == 3
 
 
 def test_rpf():

@@ -13,8 +13,10 @@ from .commands import (
     Command,
     Status,
     charge,
+    hold_pages,
     is_malformed,
 )
+from .pools import PoolState
 from .routes import History, RouteTable, prefix_mask
 from .registers import Registers, RegisterMap
 from .rpf import NextHopPortTable, rpf_verdict
@@ -34,7 +36,9 @@ __all__ = [
     "Registers",
     "RouteTable",
     "Status",
+    "PoolState",
     "charge",
+    "hold_pages",
     "is_malformed",
     "prefix_mask",
     "rpf_verdict",

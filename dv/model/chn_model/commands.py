@@ -24,6 +24,7 @@ RESERVED_FIELDS = ((14, 2), (78, 2), (86, 1), (102, 26))
 
 POOLS      = ("LF1", "C2", "LF2", "C3", "LF3")
 NUM_POOLS  = len(POOLS)
+PAGE_WORDS = (16, 4, 64, 4, 64)
 
 
 # -----------------------------------------------------------------------------
@@ -153,7 +154,7 @@ class Status:
 
 
 # -----------------------------------------------------------------------------
-# Memory charge of one add
+# Memory charge and hold of one add
 # -----------------------------------------------------------------------------
 
 
@@ -168,3 +169,8 @@ def charge(length):
     if length <= 24:
         return (8, 4, 32, 0, 0)
     return (8, 4, 32, 4, 32)
+
+
+def hold_pages(length):
+    """Whole pages held in (LF1, C2, LF2, C3, LF3) by an add of this length."""
+    return tuple(-(-words // page) for words, page in zip(charge(length), PAGE_WORDS))
