@@ -32,6 +32,7 @@ from chn_routes import SEEDS, Churn, Sites, enterprise_table, small_table
 OK_ONLY    = (CODE_OK,)
 DECIDED    = (CODE_OK, CODE_QUOTA, CODE_FULL)
 MERGE_WAIT = 60000
+SETTLE     = 200
 
 
 async def start(dut, seed_name, **options):
@@ -69,15 +70,58 @@ def all_ports(env, source, valid_rate=1.0, credit_rate=1.0):
         env.traffic(port, source, valid_rate, credit_rate)
 
 
-async def load(env, routes, expect=OK_ONLY, window=4):
-    """Send set commands for {(vrf, len, prefix): nh}, a few in flight at a time."""
-    records = []
-    for (vrf, length, prefix), nh in routes.items():
-        while len(env.outstanding) >= window:
-            await env.cycles(1)
-        records.append(await env.send(add(vrf, length, prefix, nh), expect=expect, wait=False))
-    await env.drain_commands()
-    return records
+async def load(env, routes, expect=OK_ONLY, window=4, retry=True):
+    """Send set commands for {(vrf, len, prefix): nh}, a few in flight at a time.
+
+    Pending adds hold whole pages, so full is a legal answer while others are
+    pending. With retry, an add refused full is sent again once the delta buffer
+    has drained a little, and full is final only if it comes with the buffer
+    empty. Returns the last record of every route, in the order given.
+    """
+    allowed = tuple(expect) + ((CODE_FULL,) if retry and CODE_FULL not in expect else ())
+    last = {}
+    pending = list(routes.items())
+    while pending:
+        records = []
+        for (vrf, length, prefix), nh in pending:
+            while len(env.outstanding) >= window:
+                await env.cycles(1)
+            records.append(await env.send(add(vrf, length, prefix, nh), expect=allowed, wait=False))
+        await env.drain_commands()
+        last.update((record.command.key, record) for record in records)
+        refused = [record for record in records if record.status.code == CODE_FULL]
+        if not retry or not refused:
+            break
+        env.full_retries += len(refused)
+        pending = [(record.command.key, record.command.nh) for record in refused]
+        if not await drain_some(env):
+            continue
+
+        # Each is now sent alone once the buffer is empty and reclaim is done, so full is final
+        for key, nh in pending:
+            await wait_merged(env)
+            await env.cycles(SETTLE)
+            record = await env.send(add(*key, nh), expect=allowed)
+            last[key] = record
+            if record.status.code == CODE_FULL and CODE_FULL not in expect:
+                env.error(f"{record.command}: answered full with the delta buffer empty")
+        break
+    if env.full_retries:
+        env.log.info("load: %d adds refused full and sent again so far", env.full_retries)
+    return [last[key] for key in routes]
+
+
+async def drain_some(env, limit=MERGE_WAIT):
+    """Wait until DELTA_OCC has halved; True when the buffer is empty."""
+    begin = env.cycle
+    target = (await env.read(reg.DELTA_OCC) & 0x1FF) // 2
+    while True:
+        occupancy = await env.read(reg.DELTA_OCC) & 0x1FF
+        if occupancy <= target:
+            return occupancy == 0
+        if env.cycle - begin > limit:
+            raise TestFailure(f"DELTA_OCC still {occupancy} after {limit} cycles")
+        await env.cycles(20)
 
 
 async def wait_merged(env, limit=MERGE_WAIT):

@@ -29,6 +29,7 @@ from chn_model import (  # noqa: E402
     OP_DELETE,
     Command,
     NextHopPortTable,
+    PoolState,
     RegisterMap,
     Registers,
     RouteTable,
@@ -49,12 +50,28 @@ STATUS_WATCH  = 40000
 ERROR_LIMIT   = int(os.environ.get("CHN_ERROR_LIMIT", "40"))
 
 REDUCED_POOLS = (1024, 1024, 2048, 1024, 1024)
+POOL_PARAMS   = ("LF1_WORDS", "C2_WORDS", "LF2_WORDS", "C3_WORDS", "LF3_WORDS")
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 
 def build_name():
     return os.environ.get("CHN_BUILD", "lpm4")
+
+
+def build_parameters():
+    """NUM_VRF and pool words of the simulated build, from the parameters given to the simulator.
+
+    Without CHN_PARAMS the reduced build is assumed.
+    """
+    values = {}
+    for item in os.environ.get("CHN_PARAMS", "").replace(",", " ").split():
+        name, _, value = item.partition("=")
+        if value:
+            values[name.strip()] = int(value, 0)
+    num_vrf = values.get("NUM_VRF", 2)
+    pools = tuple(values.get(name, words) for name, words in zip(POOL_PARAMS, REDUCED_POOLS))
+    return num_vrf, pools
 
 
 # -----------------------------------------------------------------------------
@@ -168,10 +185,11 @@ class Env:
         self.build = build_name()
         self.rpf = self.build == "rpf2"
         self.ports = 2 if self.rpf else 4
-        self.num_vrf = 2
+        self.num_vrf, pool_words = build_parameters()
         self.rng = random.Random(seed)
         self.log = logging.getLogger("cocotb.chn")
-        self.map = RegisterMap(self.ports, self.rpf, self.num_vrf, REDUCED_POOLS)
+        self.map = RegisterMap(self.ports, self.rpf, self.num_vrf, pool_words)
+        self.full_retries = 0
 
         self.cycle = 0
         self.errors = []
@@ -441,6 +459,22 @@ class Env:
             self.error(f"APB {kind} of {self.map.name(address)} not seen by the monitor")
         elif bool(access[5]) != error:
             self.error(f"APB {kind} of {self.map.name(address)}: pslverr {access[5]}, expected {int(error)}")
+
+    async def pool_state(self):
+        """Pages of every VRF and pool, with the limits this testbench wrote.
+
+        Owned pages, held pages and free pages are read from the registers, so
+        the result is exact only at a quiescent point (delta buffer empty and
+        reclaim done), where the design has no other state to show.
+        """
+        usage = []
+        for vrf in range(self.num_vrf):
+            usage.append([await self.read(reg.pool_usage(vrf, pool)) for pool in range(len(POOL_PARAMS))])
+        limits = [
+            [self.shadow[reg.pool_limit(vrf, pool)] for pool in range(len(POOL_PARAMS))] for vrf in range(self.num_vrf)
+        ]
+        free = [await self.read(reg.pool_free(pool)) & 0x1FFFF for pool in range(len(POOL_PARAMS))]
+        return PoolState.from_registers(usage, limits, free)
 
     def write_refused(self, address, data, strobe):
         if not self.map.mapped(address) or not self.map[address].writable:

@@ -9,7 +9,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from chn_cases import OK_ONLY, load, wait_merged
 from chn_env import TestFailure, Env, add, delete, format_address, make_command, read_bit
-from chn_model import CODE_OK, CODE_QUOTA, OP_MODIFY, charge
+from chn_model import CODE_OK, CODE_QUOTA, OP_MODIFY, hold_pages
+from chn_model.commands import PAGE_WORDS
 from chn_model import registers as reg
 
 SEEDS = {
@@ -533,10 +534,10 @@ async def reuse(dut, rounds=50, retry_limit=20):
     await env.send(add(0, 24, SLASH24, 1), expect=OK_ONLY)
     await wait_merged(env)
 
-    # VRF 0 keeps room for exactly one more /24 charge in C2 and LF2
+    # VRF 0 keeps room for exactly one more /24 hold in C2 and LF2
     for pool in (C2, LF2):
         used = await env.read(reg.pool_usage(0, pool)) & 0xFFFF
-        limit = used + charge(24)[pool]
+        limit = used + hold_pages(24)[pool] * PAGE_WORDS[pool]
         await env.write(reg.pool_limit(0, pool), limit << 16)
         env.log.info("reuse: VRF 0 uses %d words of pool %d, maximum set to %d", used, pool, limit)
 

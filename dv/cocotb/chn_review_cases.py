@@ -7,9 +7,9 @@ import random
 
 from chn_cases import OK_ONLY, address_source, all_ports, check_counter_values, load, route_addresses, wait_merged
 from chn_env import Env, add, delete, make_command
-from chn_model import CODE_FULL, CODE_MALFORMED, CODE_OK, CODE_QUOTA, OP_ADD, OP_MODIFY, charge
+from chn_model import CODE_FULL, CODE_MALFORMED, CODE_OK, CODE_QUOTA, OP_ADD, OP_MODIFY, hold_pages
 from chn_model import registers as reg
-from chn_model.commands import NUM_POOLS
+from chn_model.commands import NUM_POOLS, PAGE_WORDS
 
 SEEDS = {
     "short_route_quota": 0x5EED0901,
@@ -125,12 +125,13 @@ async def short_route_quota(dut):
     record = await env.send(add(0, 9, 0x40000000, 511), expect=OK_ONLY)
     charged = (await usage(env, 0, LF1))[1]
     env.log.info("/9 committed in cycle %d, VRF 0 LF1 charge %d words after it", record.status_cycle, charged)
-    if charged > charge(9)[LF1]:
-        env.error(f"VRF 0 is charged {charged} LF1 words with one /9 pending, its charge is {charge(9)[LF1]}")
+    held = hold_pages(9)[LF1] * PAGE_WORDS[LF1]
+    if charged > held:
+        env.error(f"VRF 0 is charged {charged} LF1 words with one /9 pending, its hold is {held}")
     await wait_merged(env)
     await env.cycles(200)
 
-    # Maximum exactly at usage plus the /1 charge, and one word below
+    # Maximum exactly at usage plus the /1 hold of 32 pages, and one word below
     used = (await usage(env, 0, LF1))[0]
     await env.write(reg.pool_limit(0, LF1), (used + 511) << 16)
     await env.send(add(0, 1, 0x80000000, 512), expect=(CODE_QUOTA,))
@@ -385,10 +386,10 @@ async def delete_shadow(dut, delays=(0, 8, 40, 150, 600, 0)):
 
     shadowed = 0
     for delay in delays:
-        # Maximum of every pool at usage plus the charge of the /16
+        # Maximum of every pool at usage plus the hold of the /16
         used = [(await usage(env, 0, pool))[0] for pool in range(NUM_POOLS)]
-        for pool, growth in enumerate(charge(16)):
-            await env.write(reg.pool_limit(0, pool), (used[pool] + growth) << 16)
+        for pool, pages in enumerate(hold_pages(16)):
+            await env.write(reg.pool_limit(0, pool), (used[pool] + pages * PAGE_WORDS[pool]) << 16)
         record = await env.send(add(0, 16, base, 850), expect=OK_ONLY)
         await env.cycles(delay)
         removal = await env.send(delete(0, 16, base), expect=OK_ONLY)
@@ -422,15 +423,16 @@ def slash16_keys(vrf, count, first=0x2000):
 
 
 async def fill(env, keys, nh, codes=(CODE_OK, CODE_FULL)):
-    """Adds in batches sized to the free LF1 words, one at a time near the end, until four are refused."""
+    """Adds in batches sized to the free LF1 pages, one at a time near the end, until four are refused."""
     placed = []
     refused = []
     index = 0
     while index < len(keys) and len(refused) < 4:
         free = await env.read(reg.pool_free(LF1)) & 0x1FFFF
-        batch = max(1, min(64, (free - 128) // (2 * charge(16)[LF1])))
+        pages = free // PAGE_WORDS[LF1]
+        batch = max(1, min(64, (pages - 8) // (2 * hold_pages(16)[LF1])))
         routes = {key: nh + index + position for position, key in enumerate(keys[index:index + batch])}
-        records = await load(env, routes, expect=codes)
+        records = await load(env, routes, expect=codes, retry=CODE_FULL not in codes)
         index += len(routes)
         placed += [record.command.key for record in records if record.status.code == CODE_OK]
         for record in records:
