@@ -37,6 +37,8 @@ class Results:
         self.start = None
         self.cycles = {}
         self.refused = {}
+        self.retried = Counter()
+        self.retries = None
         self.statuses = None
         self.pools = {}
         self.usage = {}
@@ -69,6 +71,10 @@ class Results:
             self.statuses = tuple(int(value) for value in values[:4])
         elif kind == "refused":
             self.refused[int(values[0])] = int(values[1])
+        elif kind == "retried":
+            self.retried[int(values[0])] += 1
+        elif kind == "retries":
+            self.retries = int(values[0])
         elif kind == "pool":
             self.pools[int(values[0])] = tuple(int(value) for value in values[1:4])
         elif kind == "usage":
@@ -185,13 +191,16 @@ def main():
     statuses = results.statuses or ("-",) * 4
     if results.refused:
         failures.append(f"{len(results.refused)} of {count} commands refused")
+    if results.retries is None or results.retries != sum(results.retried.values()):
+        failures.append(f"the run counted {results.retries} retries and listed {sum(results.retried.values())}")
 
     # Pool fill
     lines = ["Capacity run report", "===================", ""]
     lines.append(
         f"The run loaded {count} routes of the enterprise mix into the full lpm4 build through the command "
         f"stream, with at most {occupancy} delta entries and commands in flight, and read the pool registers "
-        "once the delta buffer had drained."
+        "once the delta buffer had drained. A command answered full while other holds were pending was sent "
+        "again once the delta buffer had drained to half that number."
     )
 
     section(lines, "1. Run")
@@ -201,6 +210,8 @@ def main():
         ("statuses quota", statuses[1]),
         ("statuses full", statuses[2]),
         ("statuses malformed", statuses[3]),
+        ("commands refused full and sent again", len(results.retried)),
+        ("full answers followed by a retry", sum(results.retried.values())),
         ("cycles to initialize", results.cycles.get("init", "-")),
         ("cycles to load", results.cycles.get("load", "-")),
         ("cycles to drain", results.cycles.get("drain", "-")),

@@ -15,6 +15,7 @@ module tb;
   localparam int unsigned TOTAL_OUTSTANDING = 8;
   localparam int unsigned PROGRESS_STEP = 4096;
   localparam int unsigned RECLAIM_CYCLES = 1024;
+  localparam int unsigned RETRY_LIMIT = 64;
 
   // ---------------------------------------------------------------------------
   // Register offsets
@@ -191,6 +192,10 @@ module tb;
   int unsigned outstanding           [NUM_VRF];
   int unsigned status_count          [      4];
   int unsigned delta_occupancy = 0;
+  int unsigned full_retries = 0;
+  int unsigned retry_queue           [$];
+  int unsigned tries                 [MAX_ROUTES];
+  bit          sent_alone            [MAX_ROUTES];
   bit          loading = 1'b0;
   longint      load_start;
   longint      load_end;
@@ -217,7 +222,7 @@ module tb;
     automatic logic [2:0] code;
     if (cmd_tvalid && cmd_tready) begin
       if (trace) $display("capacity: command seq %0d sent at cycle %0d", cmd_tdata[31:16], cycle);
-      outstanding[route_vrf(sent)]++;
+      outstanding[route_vrf(int'(cmd_tdata[31:16]))]++;
       outstanding_total++;
       sent++;
     end
@@ -227,17 +232,24 @@ module tb;
       status_count[code]++;
       if (!sts_tlast) fail($sformatf("status for seq %0d without sts_tlast", index));
       if (trace) $display("capacity: status seq %0d code %0d at cycle %0d", index, code, cycle);
-      if (index >= sent || outstanding[route_vrf(index)] == 0) begin
+      if (index >= route_count || outstanding[route_vrf(index)] == 0) begin
         fail($sformatf("status for seq %0d that has no command outstanding", index));
       end else begin
         outstanding[route_vrf(index)]--;
         outstanding_total--;
       end
-      if (code != 3'd0) begin
-        $fdisplay(results, "refused %0d %0d %0d", index, code, cycle);
-        if (status_count[1] + status_count[2] + status_count[3] <= 20) report_refusal(index, code);
+      // Full is legal while other holds are pending, so the command goes again later
+      if (code == 3'd2 && !sent_alone[index] && tries[index] < RETRY_LIMIT) begin
+        $fdisplay(results, "retried %0d %0d", index, cycle);
+        retry_queue.push_back(index);
+        full_retries++;
+      end else begin
+        if (code != 3'd0) begin
+          $fdisplay(results, "refused %0d %0d %0d", index, code, cycle);
+          if (status_count[1] + status_count[2] + status_count[3] <= 20) report_refusal(index, code);
+        end
+        answered++;
       end
-      answered++;
       last_progress <= cycle;
       if (answered % PROGRESS_STEP == 0) begin
         $display("capacity: %0d statuses at cycle %0d, delta occupancy %0d", answered, cycle, delta_occupancy);
@@ -247,16 +259,36 @@ module tb;
     end
   end
 
+  task automatic send_one(input int unsigned index);
+    @(negedge clk);
+    if (!may_send(index)) begin
+      cmd_tvalid <= 1'b0;
+      do @(negedge clk); while (!may_send(index));
+    end
+    tries[index]++;
+    sent_alone[index] = delta_occupancy == 0 && outstanding_total == 0 && tries[index] > 1;
+    cmd_tvalid <= 1'b1;
+    cmd_tdata  <= routes[index];
+    do @(posedge clk); while (!cmd_tready);
+  endtask
+
+  // A refused command waits for the delta buffer to drain to half the occupancy limit
+  function automatic bit retry_due();
+    return retry_queue.size() != 0 && delta_occupancy <= occupancy_limit / 2;
+  endfunction
+
   task automatic send_commands();
     for (int unsigned index = 0; index < route_count; index++) begin
+      while (retry_due()) send_one(retry_queue.pop_front());
+      send_one(index);
+    end
+    while (answered < route_count) begin
       @(negedge clk);
-      if (!may_send(index)) begin
-        cmd_tvalid <= 1'b0;
-        do @(negedge clk); while (!may_send(index));
+      cmd_tvalid <= 1'b0;
+      if (retry_queue.size() != 0) begin
+        do @(negedge clk); while (!retry_due());
+        send_one(retry_queue.pop_front());
       end
-      cmd_tvalid <= 1'b1;
-      cmd_tdata  <= routes[index];
-      do @(posedge clk); while (!cmd_tready);
     end
     @(negedge clk);
     cmd_tvalid <= 1'b0;
@@ -410,13 +442,13 @@ module tb;
       poll_occupancy();
       begin
         send_commands();
-        wait (answered == route_count);
         load_end = cycle;
         loading  = 1'b0;
       end
     join
     $fdisplay(results, "cycles load %0d", load_end - load_start);
     $fdisplay(results, "statuses %0d %0d %0d %0d", status_count[0], status_count[1], status_count[2], status_count[3]);
+    $fdisplay(results, "retries %0d", full_retries);
     $display("capacity: %0d commands answered in %0d cycles", answered, load_end - load_start);
     check(status_count[0] == route_count, $sformatf(
           "%0d of %0d commands ok (quota %0d, full %0d, malformed %0d)",
