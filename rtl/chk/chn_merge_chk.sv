@@ -4,18 +4,28 @@
 
 module chn_merge_chk
   import chn_pkg::*;
-(
+#(
+    // Cycles from a round start until the held long entry finishes its next step: a full delta
+    // buffer of short entries at the slowest measured short merge, and one step, at one token in 8
+    parameter int unsigned ROUND_BOUND = 512 * 1024
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
 
     input logic                   delta_merge_valid,
     input logic [DELTA_IDX_W-1:0] delta_merge_idx,
+    input logic [      LEN_W-1:0] delta_merge_len,
     input logic                   merge_delta_take,
     input logic                   merge_delta_retire,
     input logic [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    input logic                   merge_delta_round_start,
+    input logic                   merge_delta_long_held,
     input logic                   merge_regs_done,
     input logic                   seq_busy,
+    input logic                   seq_resume,
+    input logic                   ramq_idle,
+    input logic                   reloc_busy,
 
     input logic                    merge_fe_want,
     input ram_req_t [NUM_RAMS-1:0] merge_ram_req,
@@ -32,13 +42,14 @@ module chn_merge_chk
     input logic                    cover_push_valid,
     input logic                    cover_push_ready,
 
-    input logic       merge_alloc_req_valid,
-    input logic       alloc_merge_req_ready,
-    input alloc_req_t merge_alloc_req,
-    input logic       alloc_merge_rsp_valid,
-    input logic       merge_alloc_free_valid,
-    input logic       alloc_merge_free_ready,
-    input free_req_t  merge_alloc_free
+    input logic                       merge_alloc_req_valid,
+    input logic                       alloc_merge_req_ready,
+    input alloc_req_t                 merge_alloc_req,
+    input logic                       alloc_merge_rsp_valid,
+    input logic                       merge_alloc_free_valid,
+    input logic                       alloc_merge_free_ready,
+    input free_req_t                  merge_alloc_free,
+    input logic       [NUM_POOLS-1:0] alloc_merge_lent
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -48,24 +59,61 @@ module chn_merge_chk
   // Model state
   // ===========================================================================
 
-  logic                        entry_open_q;
-  logic [DELTA_IDX_W-1:0]      entry_idx_q;
+  logic                        step_open_q;
+  logic [DELTA_IDX_W-1:0]      step_idx_q;
+  logic                        held_q;
+  logic [DELTA_IDX_W-1:0]      held_idx_q;
+  logic                        round_q;
+  logic [           31:0]      round_cycles_q;
+  logic [  DELTA_IDX_W:0]      round_takes_q;
+  logic                        take_long;
   logic                        alloc_open_q;
   logic [   NUM_RAMS-1:0][3:0] writes_queued_q;
   logic [   NUM_RAMS-1:0]      writes_clear;
 
+  assign take_long = (delta_merge_len != '0) && (delta_merge_len < LEN_W'(10));
+
+  // A step runs from a take or resume to a retirement or round start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_open_q <= 1'b0;
-      entry_idx_q  <= '0;
-      alloc_open_q <= 1'b0;
+      step_open_q    <= 1'b0;
+      step_idx_q     <= '0;
+      held_q         <= 1'b0;
+      held_idx_q     <= '0;
+      round_q        <= 1'b0;
+      round_cycles_q <= '0;
+      round_takes_q  <= '0;
+      alloc_open_q   <= 1'b0;
     end else begin
       if (merge_delta_take) begin
-        entry_open_q <= 1'b1;
-        entry_idx_q  <= delta_merge_idx;
-      end else if (merge_delta_retire) begin
-        entry_open_q <= 1'b0;
+        step_open_q <= 1'b1;
+        step_idx_q  <= delta_merge_idx;
+        if (take_long) begin
+          held_q     <= 1'b1;
+          held_idx_q <= delta_merge_idx;
+        end
+      end else if (seq_resume) begin
+        step_open_q <= 1'b1;
+        step_idx_q  <= held_idx_q;
+      end else if (merge_delta_retire || merge_delta_round_start) begin
+        step_open_q <= 1'b0;
       end
+      if (merge_delta_retire && held_q && (merge_delta_retire_idx == held_idx_q)) begin
+        held_q <= 1'b0;
+      end
+
+      if (merge_delta_round_start) begin
+        round_q        <= 1'b1;
+        round_cycles_q <= '0;
+        round_takes_q  <= '0;
+      end else if (round_q) begin
+        round_cycles_q <= round_cycles_q + 1'b1;
+        round_takes_q  <= round_takes_q + (DELTA_IDX_W + 1)'(merge_delta_take);
+        if (merge_delta_retire && (merge_delta_retire_idx == held_idx_q)) begin
+          round_q <= 1'b0;
+        end
+      end
+
       if (merge_alloc_req_valid && alloc_merge_req_ready && !alloc_merge_rsp_valid) begin
         alloc_open_q <= 1'b1;
       end else if (alloc_merge_rsp_valid) begin
@@ -97,11 +145,41 @@ module chn_merge_chk
 
   a_take_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_delta_take |-> delta_merge_valid && init_done && !seq_busy && !entry_open_q);
+    merge_delta_take |-> delta_merge_valid && init_done && !seq_busy && !step_open_q);
 
   a_retire_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_delta_retire |-> entry_open_q && (merge_delta_retire_idx == entry_idx_q));
+    merge_delta_retire |-> step_open_q && (merge_delta_retire_idx == step_idx_q));
+
+  // ===========================================================================
+  // Long entries in group steps
+  // ===========================================================================
+
+  a_one_long_held :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && take_long |-> !held_q);
+
+  a_held_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_long_held == held_q);
+
+  a_resume_held :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_resume |-> held_q && !step_open_q && !merge_delta_take);
+
+  a_round_after_long_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_round_start |-> held_q && step_open_q && (step_idx_q == held_idx_q) && !merge_delta_retire);
+
+  // Nothing of the step is left in flight when it ends
+  a_step_end_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_retire || merge_delta_round_start |-> ramq_idle && !reloc_busy && !alloc_open_q &&
+      !merge_alloc_req_valid && !merge_alloc_free_valid);
+
+  a_round_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    round_q |-> (round_cycles_q < ROUND_BOUND) && (round_takes_q < (DELTA_IDX_W + 1)'(DELTA_ENTRIES)));
+
+  a_reserve_home :
+  assert property (@(posedge clk) disable iff (!rst_n) !step_open_q |-> alloc_merge_lent == '0);
 
   a_done_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n) merge_regs_done == merge_delta_retire);

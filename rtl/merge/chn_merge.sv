@@ -34,6 +34,9 @@ module chn_merge
     output logic                           merge_delta_take,
     output logic                           merge_delta_retire,
     output logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    output logic                           merge_delta_round_start,
+    output logic                           merge_delta_long_held,
+    input  logic                           delta_merge_round_done,
 
     // Trie RAM request queues
     output ram_req_t [NUM_RAMS-1:0] merge_ram_req,
@@ -72,9 +75,10 @@ module chn_merge
   // Watched by the checker only
   // verilator lint_off UNUSEDSIGNAL
   logic          [       NUM_RAMS-1:0]                    ramq_push_ready;
-  logic                                                   seq_commit_push;
   logic                                                   seq_busy;
+  logic                                                   step_commit_push;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                                   seq_commit_push;
   ram_req_t      [       NUM_RAMS-1:0]                    ramq_push_req;
   logic          [       NUM_RAMS-1:0][QUEUE_COUNT_W-1:0] ramq_count;
   logic          [       NUM_RAMS-1:0]                    ramq_empty;
@@ -109,6 +113,24 @@ module chn_merge
   logic                                                   cover_seq_busy;
   logic                                                   cover_seq_room;
 
+  logic                                                   seq_alloc_req_valid;
+  alloc_req_t                                             seq_alloc_req;
+  logic                                                   seq_alloc_free_valid;
+  free_req_t                                              seq_alloc_free;
+  logic                                                   seq_reloc_start;
+  reloc_rec_t    [      NUM_POOLS-1:0]                    seq_reloc_rec;
+  logic                                                   reloc_seq_done;
+  logic          [       NUM_RAMS-1:0]                    reloc_ramq_push_valid;
+  ram_req_t      [       NUM_RAMS-1:0]                    reloc_ramq_push_req;
+  logic                                                   reloc_commit_push;
+  logic                                                   reloc_alloc_req_valid;
+  alloc_req_t                                             reloc_alloc_req;
+  logic                                                   reloc_alloc_free_valid;
+  free_req_t                                              reloc_alloc_free;
+  logic                                                   reloc_busy;
+  logic          [       NUM_RAMS-1:0]                    step_ramq_push_valid;
+  ram_req_t      [       NUM_RAMS-1:0]                    step_ramq_push_req;
+
   // ===========================================================================
   // Sequencer, builder and cover engine
   // ===========================================================================
@@ -124,6 +146,9 @@ module chn_merge
       .merge_delta_take         (merge_delta_take),
       .merge_delta_retire       (merge_delta_retire),
       .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (delta_merge_round_done),
       .seq_ramq_push_valid      (seq_ramq_push_valid),
       .seq_ramq_push_req        (seq_ramq_push_req),
       .ramq_seq_count           (ramq_count),
@@ -131,21 +156,24 @@ module chn_merge
       .ramq_seq_barrier         (ramq_barrier),
       .ramq_seq_idle            (ramq_idle),
       .seq_commit_push          (seq_commit_push),
-      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .merge_alloc_req_valid    (seq_alloc_req_valid),
       .alloc_merge_req_ready    (alloc_merge_req_ready),
-      .merge_alloc_req          (merge_alloc_req),
+      .merge_alloc_req          (seq_alloc_req),
       .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
       .alloc_merge_rsp_page     (alloc_merge_rsp_page),
       .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
       .alloc_merge_lent         (alloc_merge_lent),
       .alloc_merge_quiet        (alloc_merge_quiet),
-      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .merge_alloc_free_valid   (seq_alloc_free_valid),
       .alloc_merge_free_ready   (alloc_merge_free_ready),
-      .merge_alloc_free         (merge_alloc_free),
+      .merge_alloc_free         (seq_alloc_free),
       .merge_alloc_release_valid(merge_alloc_release_valid),
       .merge_alloc_release_vrf  (merge_alloc_release_vrf),
       .merge_alloc_release_pages(merge_alloc_release_pages),
+      .seq_reloc_start          (seq_reloc_start),
+      .seq_reloc_rec            (seq_reloc_rec),
+      .reloc_seq_done           (reloc_seq_done),
       .seq_build_load_valid     (seq_build_load_valid),
       .seq_build_load_addr      (seq_build_load_addr),
       .seq_build_load_data      (seq_build_load_data),
@@ -211,6 +239,45 @@ module chn_merge
   );
 
   // ===========================================================================
+  // Reserve return
+  // ===========================================================================
+
+  chn_merge_reloc u_reloc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reloc_start           (seq_reloc_start),
+      .reloc_rec             (seq_reloc_rec),
+      .reloc_vrf             (seq_alloc_req.vrf),
+      .alloc_merge_lent      (alloc_merge_lent),
+      .reloc_done            (reloc_seq_done),
+      .reloc_ramq_push_valid (reloc_ramq_push_valid),
+      .reloc_ramq_push_req   (reloc_ramq_push_req),
+      .ramq_seq_count        (ramq_count),
+      .ram_merge_rsp         (ram_merge_rsp),
+      .ramq_seq_barrier      (ramq_barrier),
+      .ramq_seq_idle         (ramq_idle),
+      .reloc_commit_push     (reloc_commit_push),
+      .reloc_alloc_req_valid (reloc_alloc_req_valid),
+      .alloc_merge_req_ready (alloc_merge_req_ready),
+      .reloc_alloc_req       (reloc_alloc_req),
+      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
+      .reloc_alloc_free_valid(reloc_alloc_free_valid),
+      .alloc_merge_free_ready(alloc_merge_free_ready),
+      .reloc_alloc_free      (reloc_alloc_free),
+      .reloc_busy            (reloc_busy)
+  );
+
+  // The sequencer waits while the relocation runs, so the two never drive a path together
+  assign step_ramq_push_valid   = seq_ramq_push_valid | reloc_ramq_push_valid;
+  assign step_ramq_push_req     = reloc_busy ? reloc_ramq_push_req : seq_ramq_push_req;
+  assign step_commit_push       = seq_commit_push || reloc_commit_push;
+  assign merge_alloc_req_valid  = seq_alloc_req_valid || reloc_alloc_req_valid;
+  assign merge_alloc_req        = reloc_busy ? reloc_alloc_req : seq_alloc_req;
+  assign merge_alloc_free_valid = seq_alloc_free_valid || reloc_alloc_free_valid;
+  assign merge_alloc_free       = reloc_busy ? reloc_alloc_free : seq_alloc_free;
+
+  // ===========================================================================
   // Per-RAM request queues
   // ===========================================================================
 
@@ -221,8 +288,8 @@ module chn_merge
 
     // Cover updates and sequencer pushes never target one RAM together
     assign cover_select       = cover_ramq_push_valid && (seq_cover_ram == ram_e'(r));
-    assign ramq_push_valid[r] = seq_ramq_push_valid[r] || cover_select;
-    assign ramq_push_req[r]   = cover_select ? cover_ramq_push_req : seq_ramq_push_req[r];
+    assign ramq_push_valid[r] = step_ramq_push_valid[r] || cover_select;
+    assign ramq_push_req[r]   = cover_select ? cover_ramq_push_req : step_ramq_push_req[r];
 
     chn_fifo #(
         .WIDTH(REQ_W),

@@ -18,6 +18,9 @@ module chn_merge_seq
     output logic                           merge_delta_take,
     output logic                           merge_delta_retire,
     output logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    output logic                           merge_delta_round_start,
+    output logic                           merge_delta_long_held,
+    input  logic                           delta_merge_round_done,
 
     // Request queues and read responses
     output logic     [NUM_RAMS-1:0]                    seq_ramq_push_valid,
@@ -35,18 +38,20 @@ module chn_merge_seq
     input  logic                          alloc_merge_rsp_valid,
     input  logic        [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
     input  logic                          alloc_merge_rsp_page,
-    // Reserve lending is answered by the allocator but not yet acted on here
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                          alloc_merge_rsp_lent,
     input  logic        [  NUM_POOLS-1:0] alloc_merge_lent,
     input  logic                          alloc_merge_quiet,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                          merge_alloc_free_valid,
     input  logic                          alloc_merge_free_ready,
     output free_req_t                     merge_alloc_free,
     output logic                          merge_alloc_release_valid,
     output logic        [      VRF_W-1:0] merge_alloc_release_vrf,
     output pool_pages_t                   merge_alloc_release_pages,
+
+    // Reserve return
+    output logic                       seq_reloc_start,
+    output reloc_rec_t [NUM_POOLS-1:0] seq_reloc_rec,
+    input  logic                       reloc_seq_done,
 
     // Builder
     output logic                                                 seq_build_load_valid,
@@ -100,7 +105,10 @@ module chn_merge_seq
     ST_COMMIT_WAIT,
     ST_FREE,
     ST_NEXT,
-    ST_DONE
+    ST_DONE,
+    ST_QUIET,
+    ST_RELOC,
+    ST_RELOC_WAIT
   } state_e;
 
   state_e                                              state_q;
@@ -111,6 +119,21 @@ module chn_merge_seq
   logic         [                1:0]                  target_q;
   logic         [     G1_INDEX_W-1:0]                  group_q;
   logic         [     G1_INDEX_W-1:0]                  group_last_q;
+  logic                                                entry_long_q;
+
+  // Long entry held across its steps
+  logic                                                long_held_q;
+  delta_route_t                                        long_entry_q;
+  logic                                                long_charged_q;
+  pool_pages_t                                         long_hold_q;
+  logic         [    DELTA_IDX_W-1:0]                  long_idx_q;
+  logic         [     G1_INDEX_W-1:0]                  long_group_q;
+  logic         [     G1_INDEX_W-1:0]                  long_last_q;
+
+  // Blocks of the step lent from the merge reserve
+  reloc_rec_t   [      NUM_POOLS-1:0]                  reloc_rec_q;
+  logic                                                ref_child_q;
+  pool_e                                               ref_child_pool_q;
 
   // Node being loaded or built
   logic         [                1:0]                  node_level_q;
@@ -398,6 +421,48 @@ module chn_merge_seq
     merge_alloc_req.mode = (hold_left_q[merge_alloc_req.pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
   end
 
+  // ===========================================================================
+  // Steps of a long entry
+  // ===========================================================================
+
+  logic take_long;
+  logic resume;
+  logic step_more;
+  logic step_lent;
+  logic step_end;
+
+  // A step ends once its covers have drained and every reserve page is home again
+  assign take_long = (delta_merge_route.len != '0) && (delta_merge_route.len < LEN_W'(10));
+  assign resume    = (state_q == ST_IDLE) && init_done && long_held_q && !delta_merge_valid && delta_merge_round_done;
+  assign step_more = (target_q == LEVEL_1) && (group_q != group_last_q);
+  assign step_end  = (state_q == ST_DONE) && ramq_seq_idle && !step_lent && (alloc_merge_lent == '0);
+
+  always_comb begin
+    step_lent = 1'b0;
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      step_lent = step_lent || reloc_rec_q[pool].valid;
+    end
+  end
+
+  assign seq_reloc_start = state_q == ST_RELOC;
+  assign seq_reloc_rec   = reloc_rec_q;
+
+  // Leaf slot of the pointer in a parent rebuilt around a new chunk
+  logic [     HEAD_W-1:0] ref_position;
+  logic [ CODEWORD_W-1:0] ref_bits;
+  logic [POS_COUNT_W-1:0] ref_index;
+
+  assign ref_position = (node_level_q == LEVEL_1) ? position_l1 : position_l2;
+  assign ref_bits     = build_seq_heads_new[{ref_position[7:4], 4'b0000}+:CODEWORD_W] &
+                        ({CODEWORD_W{1'b1}} >> (4'd15 - ref_position[3:0]));
+
+  always_comb begin
+    ref_index = build_seq_count_before[ref_position[7:4]] - POS_COUNT_W'(1);
+    for (int unsigned b = 0; b < CODEWORD_W; b++) begin
+      ref_index = ref_index + POS_COUNT_W'(ref_bits[b]);
+    end
+  end
+
   // Hold left unused goes back at retirement
   assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
   assign merge_alloc_release_vrf = entry_q.vrf;
@@ -410,8 +475,10 @@ module chn_merge_seq
   assign merge_alloc_free = free_slot_q[free_drain_q];
 
   assign merge_delta_take = (state_q == ST_IDLE) && init_done && delta_merge_valid;
-  assign merge_delta_retire = (state_q == ST_DONE) && ramq_seq_idle;
+  assign merge_delta_retire = step_end && !step_more;
   assign merge_delta_retire_idx = entry_idx_q;
+  assign merge_delta_round_start = step_end && step_more;
+  assign merge_delta_long_held = long_held_q;
   assign merge_regs_done = merge_delta_retire;
   assign seq_busy = state_q != ST_IDLE;
 
@@ -427,44 +494,55 @@ module chn_merge_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= ST_IDLE;
-      entry_q         <= '0;
-      entry_charged_q <= 1'b0;
-      hold_left_q     <= '0;
-      entry_idx_q     <= '0;
-      target_q        <= '0;
-      group_q         <= '0;
-      group_last_q    <= '0;
-      node_level_q    <= LEVEL_1;
-      node_empty_q    <= 1'b0;
-      node_addr_q     <= '0;
-      node_dense_q    <= 1'b0;
-      node_cover_q    <= '0;
-      node_base_q     <= '0;
-      node_count_q    <= '0;
-      build_cfg_q     <= '0;
-      heads_old_q     <= '0;
-      path_leaf_q     <= '0;
-      path_word_q     <= '0;
-      path_addr_q     <= '0;
-      path_lane_q     <= '0;
-      up_leaf_q       <= '0;
-      walk_leaf_q     <= '0;
-      walk_addr_q     <= '0;
-      walk_lane_q     <= '0;
-      push_count_q    <= '0;
-      rsp_count_q     <= '0;
-      chunk_count_q   <= '0;
-      cover_done_q    <= 1'b0;
-      alloc_chunk_q   <= 1'b0;
-      segment_new_q   <= '0;
-      chunk_new_q     <= '0;
-      commit_ram_q    <= RAM_G1;
-      commit_addr_q   <= '0;
-      commit_data_q   <= '0;
-      free_slot_q     <= '0;
-      free_count_q    <= '0;
-      free_drain_q    <= '0;
+      state_q          <= ST_IDLE;
+      entry_q          <= '0;
+      entry_charged_q  <= 1'b0;
+      hold_left_q      <= '0;
+      entry_idx_q      <= '0;
+      target_q         <= '0;
+      group_q          <= '0;
+      group_last_q     <= '0;
+      entry_long_q     <= 1'b0;
+      long_held_q      <= 1'b0;
+      long_entry_q     <= '0;
+      long_charged_q   <= 1'b0;
+      long_hold_q      <= '0;
+      long_idx_q       <= '0;
+      long_group_q     <= '0;
+      long_last_q      <= '0;
+      reloc_rec_q      <= '0;
+      ref_child_q      <= 1'b0;
+      ref_child_pool_q <= POOL_LF1;
+      node_level_q     <= LEVEL_1;
+      node_empty_q     <= 1'b0;
+      node_addr_q      <= '0;
+      node_dense_q     <= 1'b0;
+      node_cover_q     <= '0;
+      node_base_q      <= '0;
+      node_count_q     <= '0;
+      build_cfg_q      <= '0;
+      heads_old_q      <= '0;
+      path_leaf_q      <= '0;
+      path_word_q      <= '0;
+      path_addr_q      <= '0;
+      path_lane_q      <= '0;
+      up_leaf_q        <= '0;
+      walk_leaf_q      <= '0;
+      walk_addr_q      <= '0;
+      walk_lane_q      <= '0;
+      push_count_q     <= '0;
+      rsp_count_q      <= '0;
+      chunk_count_q    <= '0;
+      cover_done_q     <= 1'b0;
+      alloc_chunk_q    <= 1'b0;
+      segment_new_q    <= '0;
+      chunk_new_q      <= '0;
+      commit_ram_q     <= RAM_G1;
+      commit_addr_q    <= '0;
+      commit_data_q    <= '0;
+      free_slot_q      <= '0;
+      free_count_q     <= '0;
+      free_drain_q     <= '0;
     end else begin
       case (state_q)
 
@@ -475,6 +553,10 @@ module chn_merge_seq
             entry_charged_q <= delta_merge_charged;
             hold_left_q <= delta_merge_charged ? hold_pages(delta_merge_route.len) : '0;
             entry_idx_q <= delta_merge_idx;
+            entry_long_q <= take_long;
+            if (take_long) begin
+              long_held_q <= 1'b1;
+            end
             target_q <= entry_level;
             group_q <= delta_merge_route.prefix[31:22];
             group_last_q <= delta_merge_route.prefix[31:22] |
@@ -491,6 +573,17 @@ module chn_merge_seq
             end else begin
               state_q <= ST_GROUP_START;
             end
+          end else if (resume) begin
+            // Resume at the next group, read again from the RAMs
+            entry_q         <= long_entry_q;
+            entry_charged_q <= long_charged_q;
+            hold_left_q     <= long_hold_q;
+            entry_idx_q     <= long_idx_q;
+            entry_long_q    <= 1'b1;
+            target_q        <= LEVEL_1;
+            group_q         <= long_group_q;
+            group_last_q    <= long_last_q;
+            state_q         <= ST_GROUP_START;
           end
         end
 
@@ -671,6 +764,30 @@ module chn_merge_seq
             if (alloc_merge_rsp_page) begin
               hold_left_q[merge_alloc_req.pool] <= hold_left_q[merge_alloc_req.pool] - 1'b1;
             end
+
+            // Lent block and its referrer, as far as known now
+            if (!reloc_rec_q[merge_alloc_req.pool].valid) begin
+              reloc_rec_q[merge_alloc_req.pool] <= '{
+                  valid: alloc_merge_rsp_lent,
+                  pool: merge_alloc_req.pool,
+                  addr: alloc_merge_rsp_addr,
+                  size_class: merge_alloc_req.size_class,
+                  words: alloc_chunk_q ? POS_COUNT_W'(new_chunk_words) : new_words,
+                  ref_ram:
+                  alloc_chunk_q
+                  ?
+                  ((node_level_q == LEVEL_2) ? RAM_LF1 : RAM_LF2)
+                  : (
+                  (node_level_q == LEVEL_1) ? RAM_G1 : chunk_ram
+                  ),
+                  ref_addr: (!alloc_chunk_q && (node_level_q == LEVEL_1)) ? group_addr : '0,
+                  ref_lane: '0,
+                  ref_dense: new_dense
+              };
+            end
+            if (alloc_chunk_q && reloc_rec_q[leaf_pool].valid) begin
+              reloc_rec_q[leaf_pool].ref_addr <= alloc_merge_rsp_addr;
+            end
             if (alloc_chunk_q) begin
               chunk_new_q <= alloc_merge_rsp_addr;
               state_q     <= ST_WRITE;
@@ -711,6 +828,13 @@ module chn_merge_seq
             up_leaf_q.data <= PTR_W'(chunk_new_q);
             state_q        <= ST_PARENT;
           end
+
+          // A lent chunk whose parent was rebuilt is referred to from the parent's new segment
+          if (ref_child_q) begin
+            reloc_rec_q[ref_child_pool_q].ref_addr <= segment_new_q + POOL_ADDR_W'(ref_index >> 2);
+            reloc_rec_q[ref_child_pool_q].ref_lane <= ref_index[1:0];
+            ref_child_q                            <= 1'b0;
+          end
         end
 
         // Link the new node into its parent
@@ -718,6 +842,12 @@ module chn_merge_seq
           push_count_q <= '0;
           rsp_count_q  <= '0;
           cover_done_q <= 1'b0;
+          if (up_leaf_q.kind[1] && reloc_rec_q[chunk_pool].valid) begin
+            reloc_rec_q[chunk_pool].ref_addr <= parent_addr;
+            reloc_rec_q[chunk_pool].ref_lane <= parent_lane;
+            ref_child_q                      <= !parent_pointer;
+            ref_child_pool_q                 <= chunk_pool;
+          end
           if (parent_pointer && up_leaf_q.kind[1]) begin
             commit_ram_q  <= (node_level_q == LEVEL_2) ? RAM_LF1 : RAM_LF2;
             commit_addr_q <= parent_addr;
@@ -777,17 +907,43 @@ module chn_merge_seq
         end
 
         ST_NEXT: begin
-          if ((target_q == LEVEL_1) && (group_q != group_last_q)) begin
-            group_q <= group_q + 1'b1;
-            state_q <= ST_GROUP_START;
-          end else begin
-            state_q <= ST_DONE;
+          state_q <= ST_DONE;
+        end
+
+        // End of a step: covers drained, then the reserve back, then retire or suspend
+        ST_DONE: begin
+          if (ramq_seq_idle && step_lent) begin
+            state_q <= ST_QUIET;
+          end else if (step_end) begin
+            if (step_more) begin
+              long_entry_q   <= entry_q;
+              long_charged_q <= entry_charged_q;
+              long_hold_q    <= hold_left_q;
+              long_idx_q     <= entry_idx_q;
+              long_group_q   <= group_q + 1'b1;
+              long_last_q    <= group_last_q;
+            end else if (entry_long_q) begin
+              long_held_q <= 1'b0;
+            end
+            state_q <= ST_IDLE;
           end
         end
 
-        ST_DONE: begin
-          if (ramq_seq_idle) begin
-            state_q <= ST_IDLE;
+        // Return of the merge reserve once every free has reached the free lists
+        ST_QUIET: begin
+          if (alloc_merge_quiet) begin
+            state_q <= ST_RELOC;
+          end
+        end
+
+        ST_RELOC: begin
+          state_q <= ST_RELOC_WAIT;
+        end
+
+        ST_RELOC_WAIT: begin
+          if (reloc_seq_done) begin
+            reloc_rec_q <= '0;
+            state_q     <= ST_DONE;
           end
         end
 

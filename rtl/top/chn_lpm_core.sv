@@ -125,6 +125,9 @@ module chn_lpm_core
   logic                                                       alloc_upd_charge_done;
   status_e                                                    alloc_upd_charge_code;
   logic                                                       delta_merge_charged;
+  logic                                                       merge_delta_round_start;
+  logic                                                       merge_delta_long_held;
+  logic                                                       delta_merge_round_done;
   logic                                                       merge_alloc_release_valid;
   logic         [      VRF_W-1:0]                             merge_alloc_release_vrf;
   pool_pages_t                                                merge_alloc_release_pages;
@@ -357,6 +360,9 @@ module chn_lpm_core
       .merge_delta_take        (merge_delta_take),
       .merge_delta_retire      (merge_delta_retire),
       .merge_delta_retire_idx  (merge_delta_retire_idx),
+      .merge_delta_round_start (merge_delta_round_start),
+      .merge_delta_long_held   (merge_delta_long_held),
+      .delta_merge_round_done  (delta_merge_round_done),
       .delta_regs_occupancy    (delta_regs_occupancy)
   );
 
@@ -384,6 +390,9 @@ module chn_lpm_core
       .merge_delta_take         (merge_delta_take),
       .merge_delta_retire       (merge_delta_retire),
       .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (delta_merge_round_done),
       .merge_ram_req            (merge_ram_req),
       .ram_merge_pop            (ram_merge_pop),
       .ram_merge_rsp            (ram_merge_rsp),

@@ -36,6 +36,9 @@ module chn_delta_buf
     input  logic                           merge_delta_take,
     input  logic                           merge_delta_retire,
     input  logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    input  logic                           merge_delta_round_start,
+    input  logic                           merge_delta_long_held,
+    output logic                           delta_merge_round_done,
 
     output logic [DELTA_IDX_W:0] delta_regs_occupancy
 );
@@ -499,16 +502,19 @@ module chn_delta_buf
   chn_delta_offer #(
       .NUM_VRF(NUM_VRF)
   ) u_offer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .entry_eligible   (entry_eligible),
-      .entry_disturb    (entry_disturb),
-      .hold_load        (commit_now || dec_final),
-      .entry_route      (entry_route_q),
-      .delta_merge_valid(delta_merge_valid),
-      .delta_merge_idx  (delta_merge_idx),
-      .delta_merge_route(delta_merge_route),
-      .merge_delta_take (merge_delta_take)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .entry_eligible         (entry_eligible),
+      .entry_disturb          (entry_disturb),
+      .hold_load              (commit_now || dec_final),
+      .entry_route            (entry_route_q),
+      .delta_merge_valid      (delta_merge_valid),
+      .delta_merge_idx        (delta_merge_idx),
+      .delta_merge_route      (delta_merge_route),
+      .merge_delta_take       (merge_delta_take),
+      .merge_delta_round_start(merge_delta_round_start),
+      .merge_delta_long_held  (merge_delta_long_held),
+      .delta_merge_round_done (delta_merge_round_done)
   );
 
   // An overwrite of the offered entry drops the offer, so the flag is stable until the take

@@ -17,9 +17,66 @@ module chn_delta_offer
     output logic                             delta_merge_valid,
     output logic         [  DELTA_IDX_W-1:0] delta_merge_idx,
     output delta_route_t                     delta_merge_route,
-    input  logic                             merge_delta_take
+    input  logic                             merge_delta_take,
+    input  logic                             merge_delta_round_start,
+    input  logic                             merge_delta_long_held,
+    output logic                             delta_merge_round_done
 );
 
+  // ===========================================================================
+  // Rounds between the steps of a long entry
+  // ===========================================================================
+
+  logic [DELTA_ENTRIES-1:0] entry_short;
+  logic [DELTA_ENTRIES-1:0] entry_allowed;
+  logic [DELTA_ENTRIES-1:0] round_snapshot_q;
+  logic                     round_open_q;
+  logic                     round_valid_q;
+  logic                     round_left_q;
+
+  // Level-1 entries of length 1 to 9 span several groups and are merged in steps
+  always_comb begin
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      entry_short[entry] = (entry_route[entry].len == '0) || (entry_route[entry].len >= LEN_W'(10));
+    end
+  end
+
+  always_comb begin
+    if (round_open_q) begin
+      entry_allowed = entry_eligible & round_snapshot_q;
+    end else if (merge_delta_long_held) begin
+      entry_allowed = entry_eligible & entry_short;
+    end else begin
+      entry_allowed = entry_eligible;
+    end
+  end
+
+  // The round is judged one cycle after the snapshot, on a registered reduction
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_open_q  <= 1'b0;
+      round_valid_q <= 1'b0;
+      round_left_q  <= 1'b0;
+    end else begin
+      if (!merge_delta_long_held) begin
+        round_open_q <= 1'b0;
+      end else if (merge_delta_round_start) begin
+        round_open_q <= 1'b1;
+      end
+      round_valid_q <= round_open_q && !merge_delta_round_start;
+      round_left_q  <= |(round_snapshot_q & entry_eligible);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_snapshot_q <= '0;
+    end else if (merge_delta_round_start) begin
+      round_snapshot_q <= entry_eligible & entry_short;
+    end
+  end
+
+  assign delta_merge_round_done = round_open_q && round_valid_q && !round_left_q;
 
   // ===========================================================================
   // VRF round robin
@@ -60,7 +117,7 @@ module chn_delta_offer
       pick_valid_s2 <= 1'b0;
       pick_vrf_s2   <= '0;
     end else begin
-      eligible_s1   <= entry_eligible;
+      eligible_s1   <= entry_allowed;
       pick_valid_s2 <= pick_valid;
       pick_vrf_s2   <= pick_vrf;
     end
@@ -129,10 +186,12 @@ module chn_delta_offer
   logic drop;
 
   // The candidate is some cycles old, so it is checked again against the current state. No offer
-  // starts in a lock or write cycle, which keeps the write decode off the load path.
-  assign load = !delta_merge_valid && !hold_load && pick_valid_s4 && found_any_s4 && entry_eligible[found_idx_s4];
-  assign drop = delta_merge_valid && (merge_delta_take || entry_disturb[delta_merge_idx] ||
-      !entry_eligible[delta_merge_idx]);
+  // starts in a lock or write cycle, which keeps the write decode off the load path. A round start
+  // drops the offer, because the snapshot taken then decides what may be offered.
+  assign load = !delta_merge_valid && !hold_load && !merge_delta_round_start && pick_valid_s4 && found_any_s4 &&
+      entry_allowed[found_idx_s4];
+  assign drop = delta_merge_valid && (merge_delta_take || merge_delta_round_start || entry_disturb[delta_merge_idx] ||
+      !entry_allowed[delta_merge_idx]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

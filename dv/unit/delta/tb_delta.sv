@@ -51,6 +51,9 @@ module tb
   logic                           merge_delta_retire;
   logic         [DELTA_IDX_W-1:0] merge_delta_retire_idx;
   logic                           delta_merge_charged;
+  logic                           merge_delta_round_start;
+  logic                           merge_delta_long_held;
+  logic                           delta_merge_round_done;
   logic         [  DELTA_IDX_W:0] delta_regs_occupancy;
 
   initial clk = 1'b0;
@@ -78,6 +81,9 @@ module tb
       .merge_delta_take         (merge_delta_take),
       .merge_delta_retire       (merge_delta_retire),
       .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (delta_merge_round_done),
       .delta_regs_occupancy     (delta_regs_occupancy)
   );
 
@@ -230,6 +236,13 @@ module tb
   int                             offer_run_vrf = -1;
 
   bit                             offer_valid_prev;
+  bit                             held_prev;
+  bit                             round_open;
+  bit                             round_fresh;
+  bit                             round_snapshot     [ENTRIES];
+  bit                             snapshot_eligible_prev;
+  int unsigned                    rounds_done;
+  int unsigned                    round_offers;
   bit                             offer_take_prev;
   logic         [DELTA_IDX_W-1:0] offer_idx_prev;
   delta_route_t                   offer_route_prev;
@@ -239,6 +252,10 @@ module tb
   int unsigned                    shadows_made;
   int unsigned                    rewrites_made;
   int unsigned                    refusals_seen;
+
+  function automatic bit model_long(input int slot);
+    return model[slot].route.len != 0 && model[slot].route.len < 10;
+  endfunction
 
   function automatic bit model_eligible(input int slot);
     return model[slot].live && model[slot].state == M_PENDING && !(lock_held && !lock_new && lock_slot == slot) &&
@@ -308,6 +325,9 @@ module tb
       expect_done      = 1'b0;
       lock_held        = 1'b0;
       offer_valid_prev = 1'b0;
+      held_prev        = 1'b0;
+      round_open       = 1'b0;
+      round_fresh      = 1'b0;
       retire_slot      = -1;
       reserve_slot     = -1;
     end else begin
@@ -383,6 +403,36 @@ module tb
       end
       take_slot = (merge_delta_take && delta_merge_valid) ? offer_slot : -1;
       if (merge_delta_take) check(delta_merge_valid, "take without offer");
+      // Rounds between the steps of a held long entry
+      if (delta_merge_valid && offer_slot >= 0) begin
+        if (held_prev && merge_delta_long_held && !round_fresh) begin
+          check(!model_long(offer_slot), "long entry offered while one is held");
+        end
+        if (round_open && !round_fresh) begin
+          check(round_snapshot[offer_slot], "offer outside the round's snapshot");
+          round_offers++;
+        end
+      end
+      if (delta_merge_round_done) begin
+        check(round_open && !round_fresh && !snapshot_eligible_prev, "round done with a snapshot entry eligible");
+      end
+      if (!round_open || round_fresh) begin
+        check(!delta_merge_round_done, "round done outside a round");
+      end
+      snapshot_eligible_prev = 1'b0;
+      foreach (model[slot]) begin
+        if (round_open && round_snapshot[slot] && model_eligible(slot)) snapshot_eligible_prev = 1'b1;
+      end
+      round_fresh = 1'b0;
+      if (merge_delta_round_start) begin
+        foreach (model[slot]) round_snapshot[slot] = model_eligible(slot) && !model_long(slot);
+        round_open  = 1'b1;
+        round_fresh = 1'b1;
+      end else if (!merge_delta_long_held) begin
+        round_open = 1'b0;
+      end
+      held_prev = merge_delta_long_held;
+
       offer_valid_prev = delta_merge_valid;
       offer_take_prev  = merge_delta_take;
       offer_idx_prev   = delta_merge_idx;
@@ -507,6 +557,9 @@ module tb
   // A directed case sets retire_now after a rising edge to retire the oldest frozen entry in the next cycle
   bit          retire_now;
 
+  // The held long entry is retired only by its directed case
+  int          held_idx = -1;
+
   always @(negedge clk) begin
     int pick;
     merge_delta_take   <= 1'b0;
@@ -519,8 +572,9 @@ module tb
         merge_delta_retire_idx <= DELTA_IDX_W'(taken_idx[0]);
         taken_idx.delete(0);
         retire_now = 1'b0;
-      end else if (taken_idx.size() > 0 && $urandom_range(99) < retire_percent) begin
-        pick = $urandom_range(taken_idx.size() - 1);
+      end else if (taken_idx.size() > 0 && $urandom_range(99) < retire_percent &&
+                   !(taken_idx.size() == 1 && taken_idx[0] == held_idx)) begin
+        do pick = $urandom_range(taken_idx.size() - 1); while (taken_idx[pick] == held_idx);
         merge_delta_retire     <= 1'b1;
         merge_delta_retire_idx <= DELTA_IDX_W'(taken_idx[pick]);
         taken_idx.delete(pick);
@@ -737,6 +791,78 @@ module tb
     idle(10);
     add(0, NET8, 8, 403);
     idle(20);
+    drain();
+  endtask
+
+  // Short entries merged whole between the steps of a held long entry
+  task automatic round_pulse();
+    int waited = 0;
+    @(negedge clk);
+    merge_delta_round_start = 1'b1;
+    @(negedge clk);
+    merge_delta_round_start = 1'b0;
+    while (!delta_merge_round_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        check(1'b0, "round never done");
+        return;
+      end
+    end
+    rounds_done++;
+  endtask
+
+  task automatic case_rounds();
+    delta_route_t key;
+    int           slot;
+    merge_knobs(0, 0, 0);
+    add(0, NET8, 8, 600);
+    merge_knobs(100, 0, 1);
+    wait_taken(0, NET8, 8);
+    idle(1);
+    merge_delta_long_held = 1'b1;
+    held_idx              = taken_idx[0];
+    merge_knobs(0, 0, 1);
+    add(1, NET24, 24, 601);
+    add(1, 32'h4000_0000, 4, 602);
+    add(0, NET16, 16, 603);
+    add(1, HOST, 32, 604);
+    idle(40);
+
+    // The snapshot holds the three short entries, an entry committed later waits for the next round
+    merge_knobs(100, 100, 4);
+    fork
+      round_pulse();
+      begin
+        idle(3);
+        add(0, 32'h0a02_0000, 16, 605);
+      end
+    join
+    key        = '0;
+    key.vrf    = VRF_W'(0);
+    key.prefix = 32'h0a02_0000;
+    key.len    = LEN_W'(16);
+    check(find_pending(key) >= 0, "entry committed after the snapshot was merged in its round");
+    round_pulse();
+    check(find_pending(key) < 0, "entry of the second round not merged");
+    key.vrf    = VRF_W'(1);
+    key.prefix = 32'h4000_0000;
+    key.len    = LEN_W'(4);
+    check(find_pending(key) >= 0, "second long entry taken while one is held");
+
+    // Retire the long entry, then the other long entry may go
+    merge_knobs(0, 0, 4);
+    idle(4);
+    while (taken_idx.size() > 1) begin
+      merge_knobs(0, 100, 4);
+      idle(1);
+    end
+    merge_knobs(0, 0, 4);
+    held_idx = -1;
+    retire_now = 1'b1;
+    idle(2);
+    merge_delta_long_held = 1'b0;
+    slot = find_pending(key);
     drain();
   endtask
 
@@ -972,6 +1098,8 @@ module tb
     merge_delta_take         = 1'b0;
     merge_delta_retire       = 1'b0;
     merge_delta_retire_idx   = '0;
+    merge_delta_round_start  = 1'b0;
+    merge_delta_long_held    = 1'b0;
     slot_s1                  = '0;
     lookup_percent           = 90;
     merge_knobs(0, 0, 0);
@@ -1001,10 +1129,13 @@ module tb
     case_reset();
     case_counter_edges();
     case_churn();
+    case_rounds();
     random_phase(RANDOM_CMDS);
 
     check(lookups_matched > 1000, $sformatf("only %0d matching lookups", lookups_matched));
     check(shadows_made > 0 && rewrites_made > 0 && refusals_seen > 0, "a rule was never exercised");
+    check(rounds_done == 2 && round_offers > 0, $sformatf("%0d rounds done, %0d offers in rounds", rounds_done,
+                                                          round_offers));
     $display("lookups matched %0d, taken %0d, shadowed %0d, fallbacks rewritten %0d, refusals %0d", lookups_matched,
              offers_taken, shadows_made, rewrites_made, refusals_seen);
     $display("%0d passed, %0d failed", passed, failed);

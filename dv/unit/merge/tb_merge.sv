@@ -39,6 +39,9 @@ module tb;
   logic                       merge_delta_take;
   logic                       merge_delta_retire;
   logic [DELTA_IDX_W-1:0]     merge_delta_retire_idx;
+  logic                       merge_delta_round_start;
+  logic                       merge_delta_long_held;
+  logic                       delta_merge_round_done;
   ram_req_t [NUM_RAMS-1:0]    merge_ram_req;
   logic     [NUM_RAMS-1:0]    ram_merge_pop;
   ram_rsp_t [NUM_RAMS-1:0]    ram_merge_rsp;
@@ -82,6 +85,9 @@ module tb;
     .merge_delta_take       (merge_delta_take),
     .merge_delta_retire     (merge_delta_retire),
     .merge_delta_retire_idx (merge_delta_retire_idx),
+    .merge_delta_round_start(merge_delta_round_start),
+    .merge_delta_long_held  (merge_delta_long_held),
+    .delta_merge_round_done (delta_merge_round_done),
     .merge_ram_req          (merge_ram_req),
     .ram_merge_pop          (ram_merge_pop),
     .ram_merge_rsp          (ram_merge_rsp),
@@ -213,6 +219,8 @@ module tb;
   `include "tb_merge_alloc.svh"
 
   `include "tb_merge_ref.svh"
+
+  `include "tb_merge_offer.svh"
 
   assign init_done = alloc_init && lookup_init;
 
@@ -366,11 +374,11 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && (retired || merge_delta_retire) && (|ram_merge_pop)) begin
-      fail($sformatf("RAM request popped after the entry retired, pops %b", ram_merge_pop));
+      fail($sformatf("RAM request popped after the step ended, pops %b", ram_merge_pop));
     end
-    if (merge_delta_take) begin
+    if (merge_delta_take || u_dut.u_seq.resume) begin
       retired = 1'b0;
-    end else if (merge_delta_retire) begin
+    end else if (merge_delta_retire || merge_delta_round_start) begin
       retired = 1'b1;
     end
   end
@@ -395,19 +403,11 @@ module tb;
         route.fallback = '{valid: 1'b1, len: LEN_W'(table_q[vrf][fb].len), nh: NH_W'(table_q[vrf][fb].nh)};
       end
     end
-    idx = $urandom % 256;
-
     @(negedge clk);
-    delta_merge_valid   = 1'b1;
-    delta_merge_idx     = DELTA_IDX_W'(idx);
-    delta_merge_route   = route;
-    delta_merge_charged = !del;
-    start             = cycle;
-    do @(posedge clk); while (!merge_delta_take);
+    idx   = commit_entry(route, !del, 1'b0);
+    start = cycle;
+    do @(posedge clk); while (!(merge_delta_take && (delta_merge_idx == DELTA_IDX_W'(idx))));
     @(negedge clk);
-    delta_merge_valid   = 1'b0;
-    delta_merge_route   = '0;
-    delta_merge_charged = 1'b0;
     // Every write leaves the trie valid together with the entry
     table_next = table_q[vrf];
     index      = find_route(vrf, route.prefix, len);
@@ -437,6 +437,7 @@ module tb;
     if (merge_delta_retire_idx != DELTA_IDX_W'(idx)) begin
       fail($sformatf("retired index %0d, took %0d", merge_delta_retire_idx, idx));
     end
+    flight.delete(idx);
     last_cycles = cycle - start;
     if ((token_period == 8) && !token_random) begin
       automatic int level = (len == 0) ? 0 : (len < 10) ? 1 : (len <= 16) ? 2 : (len <= 24) ? 3 : 4;
@@ -495,10 +496,6 @@ module tb;
   // ===========================================================================
 
   initial begin
-    delta_merge_valid   = 1'b0;
-    delta_merge_idx     = '0;
-    delta_merge_route   = '0;
-    delta_merge_charged = 1'b0;
     token_period      = 8;
     token_random      = 1'b0;
     check_each        = 1'b1;

@@ -24,10 +24,11 @@
   int       free_count;
   bit       alloc_pending_page;
 
-  // Hold pages of the entry in the engine, less the fresh pages answered under it
-  int       hold_expect [NUM_POOLS];
-  bit       hold_charged;
-  int       release_count;
+  // Hold pages of each entry taken, less the fresh pages answered under it
+  typedef int pool_count_t [NUM_POOLS];
+  pool_count_t hold_expect [int unsigned];
+  bit          hold_charged [int unsigned];
+  int          release_count;
 
   function automatic int pool_of_ram(input int ram);
     case (ram)
@@ -84,28 +85,33 @@
       end
       live_class[request_pool][alloc_merge_rsp_addr] = request_class;
       if (alloc_merge_rsp_page) begin
-        if (hold_expect[request_pool] <= 0) begin
+        automatic int unsigned owner = u_dut.u_seq.entry_idx_q;
+        if (hold_expect[owner][request_pool] <= 0) begin
           fail($sformatf("pool %0d fresh page answered with no hold left", request_pool));
         end
-        hold_expect[request_pool]--;
+        hold_expect[owner][request_pool]--;
       end
     end
     if (rst_n && merge_delta_take) begin
-      hold_charged = delta_merge_charged;
+      hold_charged[delta_merge_idx] = delta_merge_charged;
       for (int pool = 0; pool < NUM_POOLS; pool++) begin
-        hold_expect[pool] = delta_merge_charged ? int'(hold_pages(delta_merge_route.len)[pool]) : 0;
+        hold_expect[delta_merge_idx][pool] = delta_merge_charged ? int'(hold_pages(delta_merge_route.len)[pool]) : 0;
       end
     end
-    if (rst_n && (merge_alloc_release_valid != (merge_delta_retire && hold_charged))) begin
-      fail($sformatf("hold release %0d at retire %0d of an entry charged %0d", merge_alloc_release_valid,
-                     merge_delta_retire, hold_charged));
+    if (rst_n && merge_delta_retire) begin
+      if (merge_alloc_release_valid != hold_charged[merge_delta_retire_idx]) begin
+        fail($sformatf("hold release %0d at the retirement of an entry charged %0d", merge_alloc_release_valid,
+                       hold_charged[merge_delta_retire_idx]));
+      end
+    end else if (rst_n && merge_alloc_release_valid) begin
+      fail("hold release without a retirement");
     end
     if (rst_n && merge_alloc_release_valid) begin
       release_count++;
       for (int pool = 0; pool < NUM_POOLS; pool++) begin
-        if (int'(merge_alloc_release_pages[pool]) != hold_expect[pool]) begin
+        if (int'(merge_alloc_release_pages[pool]) != hold_expect[merge_delta_retire_idx][pool]) begin
           fail($sformatf("pool %0d releases %0d hold pages, expected %0d", pool, merge_alloc_release_pages[pool],
-                         hold_expect[pool]));
+                         hold_expect[merge_delta_retire_idx][pool]));
         end
       end
     end

@@ -1,0 +1,206 @@
+// =============================================================================
+// tb_merge_offer.svh : delta hand-off model with rounds and step monitor
+// =============================================================================
+
+  // ===========================================================================
+  // Pending entries and offers
+  // ===========================================================================
+
+  typedef struct {
+    delta_route_t route;
+    int unsigned  idx;
+    bit           charged;
+  } pending_t;
+
+  // Entries in the engine or waiting for it, by delta index
+  typedef struct {
+    delta_route_t    route;
+    bit              tracked;
+    longint unsigned commit_cycle;
+    longint unsigned take_cycle;
+  } flight_t;
+
+  pending_t    pending_q [$];
+  flight_t     flight [int unsigned];
+  bit          offer_on;
+  int          offer_pos;
+  bit          round_open;
+  int unsigned round_snapshot [$];
+  int          round_settle;
+
+  function automatic bit is_long(input delta_route_t route);
+    return (route.len != 0) && (route.len < 10);
+  endfunction
+
+  function automatic bit in_snapshot(input int unsigned idx);
+    foreach (round_snapshot[i]) begin
+      if (round_snapshot[i] == idx) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit snapshot_left();
+    foreach (pending_q[i]) begin
+      if (round_open && in_snapshot(pending_q[i].idx)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned free_idx();
+    int unsigned idx;
+    do idx = $urandom % 256; while (flight.exists(idx));
+    return idx;
+  endfunction
+
+  // Commit an entry to the hand-off. Tracked entries update the table at retirement.
+  function automatic int unsigned commit_entry(input delta_route_t route, input bit charged, input bit tracked);
+    int unsigned idx;
+    idx = free_idx();
+    flight[idx] = '{route: route, tracked: tracked, commit_cycle: cycle, take_cycle: 0};
+    pending_q.push_back('{route: route, idx: idx, charged: charged});
+    return idx;
+  endfunction
+
+  // Offers follow commit order, with the filter of the hand-off
+  always @(negedge clk) begin
+    if (rst_n && !offer_on) begin
+      foreach (pending_q[i]) begin
+        automatic bit allowed;
+        allowed = round_open ? in_snapshot(pending_q[i].idx) :
+                  merge_delta_long_held ? !is_long(pending_q[i].route) : 1'b1;
+        if (allowed) begin
+          offer_on  = 1'b1;
+          offer_pos = i;
+          break;
+        end
+      end
+    end
+    delta_merge_valid      = rst_n && offer_on;
+    delta_merge_idx        = offer_on ? DELTA_IDX_W'(pending_q[offer_pos].idx) : '0;
+    delta_merge_route      = offer_on ? pending_q[offer_pos].route : '0;
+    delta_merge_charged    = offer_on && pending_q[offer_pos].charged;
+    delta_merge_round_done = round_open && (round_settle == 0) && !snapshot_left();
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_on     = 1'b0;
+      round_open   = 1'b0;
+      round_settle = 0;
+    end else begin
+      if (merge_delta_take) begin
+        if (!offer_on) begin
+          fail("take without an offer");
+        end else begin
+          flight[pending_q[offer_pos].idx].take_cycle = cycle;
+          pending_q.delete(offer_pos);
+          offer_on = 1'b0;
+        end
+      end
+      if (merge_delta_round_start) begin
+        offer_on = 1'b0;
+        round_snapshot.delete();
+        foreach (pending_q[i]) begin
+          if (!is_long(pending_q[i].route)) round_snapshot.push_back(pending_q[i].idx);
+        end
+        round_open   = 1'b1;
+        round_settle = 2;
+      end else if (round_settle > 0) begin
+        round_settle--;
+      end
+      if (!merge_delta_long_held && !merge_delta_round_start) begin
+        round_open = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Step monitor
+  // ===========================================================================
+
+  // Progress bound of a held long entry, cycles after a round start at one token in 8:
+  // the round's short merges as measured, plus one step and the hand-off latency per entry
+  localparam int unsigned STEP_BOUND   = 2600;
+  localparam int unsigned HANDOFF_SLACK = 16;
+
+  bit              step_open;
+  bit              step_long;
+  longint unsigned step_start;
+  longint unsigned step_max;
+  int unsigned     step_count;
+  bit              round_watch;
+  longint unsigned round_begin;
+  int unsigned     round_size;
+  longint unsigned round_short_total;
+  longint unsigned round_worst;
+  int unsigned     round_checks;
+
+  function automatic void step_finish();
+    longint unsigned took;
+    took = cycle - step_start;
+    if (step_long) begin
+      step_count++;
+      if (took > step_max) step_max = took;
+    end
+    step_open = 1'b0;
+    if (step_long && round_watch) begin
+      automatic longint unsigned elapsed = cycle - round_begin;
+      automatic longint unsigned bound   = round_short_total + STEP_BOUND + HANDOFF_SLACK * (round_size + 1);
+      if ((token_period == 8) && !token_random) begin
+        round_checks++;
+        if (elapsed > round_worst) round_worst = elapsed;
+        if (elapsed > bound) begin
+          fail($sformatf("long step done %0d cycles after the round start, bound %0d (%0d short entries)", elapsed,
+                         bound, round_size));
+        end
+      end
+      round_watch = 1'b0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_open   = 1'b0;
+      round_watch = 1'b0;
+    end else begin
+      if (merge_delta_take) begin
+        if (step_open) begin
+          fail("take while a step is in progress");
+        end
+        step_open  = 1'b1;
+        step_long  = is_long(delta_merge_route);
+        step_start = cycle;
+        if (step_long) begin
+          step_max   = 0;
+          step_count = 0;
+        end
+      end
+      if (u_dut.u_seq.resume) begin
+        if (step_open) begin
+          fail("resume while a step is in progress");
+        end
+        step_open  = 1'b1;
+        step_long  = 1'b1;
+        step_start = cycle;
+      end
+      if (merge_delta_round_start) begin
+        step_finish();
+        round_watch       = 1'b1;
+        round_begin       = cycle;
+        round_size        = 0;
+        round_short_total = 0;
+        foreach (pending_q[i]) begin
+          if (!is_long(pending_q[i].route)) round_size++;
+        end
+      end
+      if (merge_delta_retire) begin
+        if (!step_open) begin
+          fail("retire with no step in progress");
+        end
+        if (!step_long && round_watch) begin
+          round_short_total += cycle - step_start;
+        end
+        step_finish();
+      end
+    end
+  end
