@@ -58,6 +58,7 @@ module chn_alloc
 
   localparam int unsigned VRF_IDX_W = (NUM_VRF > 1) ? $clog2(NUM_VRF) : 1;
   localparam int unsigned RECLAIM_DEPTH = 8;
+  localparam int unsigned PAGES_W = WORDS_W - 1;
 
   localparam int unsigned POOL_WORDS[NUM_POOLS] = '{LF1_WORDS, C2_WORDS, LF2_WORDS, C3_WORDS, LF3_WORDS};
 
@@ -70,20 +71,22 @@ module chn_alloc
 
   logic                                          alloc_busy_q;
   logic                                          alloc_sent_q;
-  // The mode is not used yet
-  // verilator lint_off UNUSEDSIGNAL
   alloc_req_t                                    alloc_req_q;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                          init_done_q;
   logic       [  NUM_POOLS-1:0]                  pool_init_done;
   logic       [  NUM_POOLS-1:0]                  pool_idle;
+  logic       [  NUM_POOLS-1:0]                  pool_settled;
   logic       [  NUM_POOLS-1:0]                  pool_can_alloc;
   logic       [  NUM_POOLS-1:0]                  pool_alloc_start;
   logic       [  NUM_POOLS-1:0]                  pool_free_start;
   logic       [  NUM_POOLS-1:0]                  pool_rsp_valid;
   logic       [  NUM_POOLS-1:0][POOL_ADDR_W-1:0] pool_rsp_addr;
+  logic       [  NUM_POOLS-1:0]                  pool_rsp_page;
+  logic       [  NUM_POOLS-1:0]                  pool_rsp_lent;
   logic                                          rsp_valid_q;
   logic       [POOL_ADDR_W-1:0]                  rsp_addr_q;
+  logic                                          rsp_page_q;
+  logic                                          rsp_lent_q;
   logic                                          alloc_fire;
 
   assign alloc_merge_req_ready = init_done_q && !alloc_busy_q;
@@ -97,6 +100,8 @@ module chn_alloc
       alloc_req_q  <= '0;
       rsp_valid_q  <= 1'b0;
       rsp_addr_q   <= '0;
+      rsp_page_q   <= 1'b0;
+      rsp_lent_q   <= 1'b0;
     end else begin
       init_done_q <= &pool_init_done;
       rsp_valid_q <= |pool_rsp_valid;
@@ -113,6 +118,8 @@ module chn_alloc
         for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
           if (pool_rsp_valid[pool]) begin
             rsp_addr_q <= pool_rsp_addr[pool];
+            rsp_page_q <= pool_rsp_page[pool];
+            rsp_lent_q <= pool_rsp_lent[pool];
           end
         end
       end
@@ -122,9 +129,8 @@ module chn_alloc
   assign init_done             = init_done_q;
   assign alloc_merge_rsp_valid = rsp_valid_q;
   assign alloc_merge_rsp_addr  = rsp_addr_q;
-  assign alloc_merge_rsp_page  = 1'b0;
-  assign alloc_merge_rsp_lent  = 1'b0;
-  assign alloc_merge_lent      = '0;
+  assign alloc_merge_rsp_page  = rsp_page_q;
+  assign alloc_merge_rsp_lent  = rsp_lent_q;
 
   // ===========================================================================
   // Reclaim queue
@@ -134,6 +140,7 @@ module chn_alloc
   logic      reclaim_valid;
   logic      reclaim_pop;
   logic      reclaim_drop;
+  logic      reclaim_empty;
   free_req_t reclaim_head;
 
   chn_alloc_reclaim #(
@@ -147,7 +154,8 @@ module chn_alloc
       .push_data (merge_alloc_free),
       .pop_valid (reclaim_valid),
       .pop_ready (reclaim_pop),
-      .pop_data  (reclaim_head)
+      .pop_data  (reclaim_head),
+      .empty     (reclaim_empty)
   );
 
   assign alloc_merge_free_ready = reclaim_push_ready && init_done_q;
@@ -155,16 +163,18 @@ module chn_alloc
   // A free naming no pool is dropped so it cannot block the queue
   assign reclaim_drop = reclaim_valid && (reclaim_head.pool > POOL_LF3);
   assign reclaim_pop = (|pool_free_start) || reclaim_drop;
-  assign alloc_merge_quiet = !reclaim_valid && (&pool_idle);
+  assign alloc_merge_quiet = reclaim_empty && (&pool_settled);
 
   // ===========================================================================
   // Pools
   // ===========================================================================
 
-  logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words;
-  pool_words_t                                           free_pages;
-  pool_words_t                                           free_words;
-  pool_words_t                                           live_words;
+  logic        [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_pages;
+  logic        [  NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words;
+  logic        [NUM_POOLS-1:0][  PAGES_W-1:0]              free_pages;
+  logic        [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_take;
+  pool_words_t                                             free_words;
+  pool_words_t                                             live_words;
 
   for (genvar pool = 0; pool < NUM_POOLS; pool++) begin : g_pool
     localparam int unsigned WORDS = POOL_WORDS[pool];
@@ -172,7 +182,7 @@ module chn_alloc
     localparam int unsigned BLOCK_ADDR_W = $clog2(WORDS);
     localparam int unsigned PAGE_COUNT_W = $clog2((WORDS >> TOP_CLASS) + 1);
 
-    logic [     NUM_VRF-1:0][PAGE_COUNT_W-1:0] owned_pages;
+    logic [     NUM_VRF-1:0][PAGE_COUNT_W-1:0] pool_owned;
     logic [PAGE_COUNT_W-1:0]                   pages_free;
     logic [BLOCK_ADDR_W-1:0]                   rsp_addr;
 
@@ -195,52 +205,61 @@ module chn_alloc
         .alloc_start(pool_alloc_start[pool]),
         .alloc_vrf  (alloc_req_q.vrf[VRF_IDX_W-1:0]),
         .alloc_class(alloc_req_q.size_class),
+        .alloc_mode (alloc_req_q.mode),
         .free_start (pool_free_start[pool]),
         .free_vrf   (reclaim_head.vrf[VRF_IDX_W-1:0]),
         .free_class (reclaim_head.size_class),
         .free_addr  (BLOCK_ADDR_W'(reclaim_head.addr)),
         .rsp_valid  (pool_rsp_valid[pool]),
         .rsp_addr   (rsp_addr),
-        .owned_pages(owned_pages),
+        .rsp_page   (pool_rsp_page[pool]),
+        .rsp_lent   (pool_rsp_lent[pool]),
+        .lent       (alloc_merge_lent[pool]),
+        .settled    (pool_settled[pool]),
+        .hold_take  (hold_take[pool]),
+        .owned_pages(pool_owned),
         .free_pages (pages_free),
         .live_words (live_words[pool])
     );
 
     assign pool_rsp_addr[pool] = POOL_ADDR_W'(rsp_addr);
-    assign free_pages[pool]    = WORDS_W'(pages_free);
+    assign free_pages[pool]    = PAGES_W'(pages_free);
     assign free_words[pool]    = WORDS_W'(pages_free) << TOP_CLASS;
 
     for (genvar vrf = 0; vrf < NUM_VRF; vrf++) begin : g_vrf
-      assign owned_words[vrf][pool] = WORDS_W'(owned_pages[vrf]) << TOP_CLASS;
+      assign owned_pages[vrf][pool] = PAGES_W'(pool_owned[vrf]);
+      assign owned_words[vrf][pool] = WORDS_W'(pool_owned[vrf]) << TOP_CLASS;
     end
   end
 
   // ===========================================================================
-  // Charges
+  // Holds
   // ===========================================================================
 
-  logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] pending_words;
-  pool_words_t                                           pool_pending_words;
+  logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] held_words;
+  pool_words_t                                           pool_held_words;
 
   chn_alloc_charge #(
-      .NUM_VRF(NUM_VRF)
+      .NUM_VRF(NUM_VRF),
+      .PAGES_W(PAGES_W)
   ) u_charge (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_pool_min      (cfg_pool_min),
-      .cfg_pool_max      (cfg_pool_max),
-      .charge_valid      (upd_alloc_charge_valid),
-      .charge_vrf        (upd_alloc_charge_vrf),
-      .charge_len        (upd_alloc_charge_len),
-      .charge_done       (alloc_upd_charge_done),
-      .charge_code       (alloc_upd_charge_code),
-      .release_valid     (merge_alloc_release_valid),
-      .release_vrf       (merge_alloc_release_vrf),
-      .release_pages     (merge_alloc_release_pages),
-      .owned_words       (owned_words),
-      .free_pages        (free_pages),
-      .pending_words     (pending_words),
-      .pool_pending_words(pool_pending_words)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_pool_min   (cfg_pool_min),
+      .cfg_pool_max   (cfg_pool_max),
+      .charge_valid   (upd_alloc_charge_valid),
+      .charge_vrf     (upd_alloc_charge_vrf),
+      .charge_len     (upd_alloc_charge_len),
+      .charge_done    (alloc_upd_charge_done),
+      .charge_code    (alloc_upd_charge_code),
+      .release_valid  (merge_alloc_release_valid),
+      .release_vrf    (merge_alloc_release_vrf),
+      .release_pages  (merge_alloc_release_pages),
+      .owned_pages    (owned_pages),
+      .free_pages     (free_pages),
+      .hold_take      (hold_take),
+      .held_words     (held_words),
+      .pool_held_words(pool_held_words)
   );
 
   // ===========================================================================
@@ -252,12 +271,12 @@ module chn_alloc
     alloc_regs_vrf_charged = '0;
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
       alloc_regs_vrf_live[vrf]    = owned_words[vrf];
-      alloc_regs_vrf_charged[vrf] = pending_words[vrf];
+      alloc_regs_vrf_charged[vrf] = held_words[vrf];
     end
   end
 
   assign alloc_regs_pool_free    = free_words;
   assign alloc_regs_pool_live    = live_words;
-  assign alloc_regs_pool_charged = pool_pending_words;
+  assign alloc_regs_pool_charged = pool_held_words;
 
 endmodule

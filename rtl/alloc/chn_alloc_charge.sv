@@ -1,11 +1,12 @@
 // =============================================================================
-// chn_alloc_charge.sv : commit charges, quota and pool guarantees
+// chn_alloc_charge.sv : page holds, quota and pool guarantees
 // =============================================================================
 
 module chn_alloc_charge
   import chn_pkg::*;
 #(
-    parameter int unsigned NUM_VRF = 16
+    parameter int unsigned NUM_VRF = 16,
+    parameter int unsigned PAGES_W = WORDS_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,7 @@ module chn_alloc_charge
     input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_min,
     input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_max,
 
-    // Charge request, held until done
+    // Hold request, held until done
     input  logic                charge_valid,
     input  logic    [VRF_W-1:0] charge_vrf,
     input  logic    [LEN_W-1:0] charge_len,
@@ -27,12 +28,13 @@ module chn_alloc_charge
     input pool_pages_t             release_pages,
 
     // Pool state
-    input logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words,
-    input pool_words_t                                           free_pages,
+    input logic [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_pages,
+    input logic [NUM_POOLS-1:0][  PAGES_W-1:0]              free_pages,
+    input logic [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_take,
 
-    // Pending charges
-    output logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] pending_words,
-    output pool_words_t                                           pool_pending_words
+    // Held pages, in words
+    output logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] held_words,
+    output pool_words_t                                           pool_held_words
 );
 
   // ===========================================================================
@@ -41,15 +43,16 @@ module chn_alloc_charge
 
   localparam int unsigned GROUP = 4;
   localparam int unsigned NUM_GROUPS = (NUM_VRF + GROUP - 1) / GROUP;
-  localparam int unsigned CLAIM_W = WORDS_W + 1;
+  localparam int unsigned CLAIM_W = PAGES_W + 1;
   localparam int unsigned GROUP_W = CLAIM_W + $clog2(GROUP + 1);
   localparam int unsigned NUM_PAIRS = (NUM_GROUPS + 1) / 2;
   localparam int unsigned PAIR_W = GROUP_W + 1;
   localparam int unsigned TOTAL_W = PAIR_W + $clog2(NUM_PAIRS + 1);
-  localparam int unsigned QUOTA_W = WORDS_W + 2;
+  localparam int unsigned QUOTA_W = PAGES_W + 2;
   localparam int unsigned VRF_IDX_W = (NUM_VRF > 1) ? $clog2(NUM_VRF) : 1;
 
   typedef logic [NUM_POOLS-1:0][CLAIM_W-1:0] pool_claims_t;
+  typedef logic [NUM_POOLS-1:0][QUOTA_W-1:0] pool_usage_t;
 
   // ===========================================================================
   // Stage valids
@@ -74,41 +77,32 @@ module chn_alloc_charge
   end
 
   // ===========================================================================
-  // Stage 1: requested charge
+  // Stage 1: requested hold
   // ===========================================================================
 
-  // The rounding mask is folded into the requester's addend here, so stage 2
-  // needs one adder per count
   logic        [  VRF_W-1:0] vrf_s1;
   logic        [NUM_VRF-1:0] vrf_hit_s1;
-  pool_words_t               charge_s1;
-  pool_words_t               charge_round_s1;
-  pool_words_t               charge_words;
-
-  assign charge_words = add_charge(charge_len);
+  pool_pages_t               hold_s1;
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      vrf_s1    <= charge_vrf;
-      charge_s1 <= charge_words;
+      vrf_s1  <= charge_vrf;
+      hold_s1 <= hold_pages(charge_len);
       for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
         vrf_hit_s1[vrf] <= (charge_vrf == VRF_W'(vrf));
-      end
-      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        charge_round_s1[pool] <= charge_words[pool] + ((WORDS_W'(1) << POOL_TOP[pool]) - 1'b1);
       end
     end
   end
 
   // ===========================================================================
-  // Stage 2: minimums and pending charges in pages, requester's counts
+  // Stage 2: minimums in pages, holds with the new one
   // ===========================================================================
 
-  logic         [  NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] pending_q;
+  logic         [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] held_q;
   logic         [VRF_IDX_W-1:0]                             vrf_index_s1;
   logic                                                     absent_s1;
   pool_claims_t [  NUM_VRF-1:0]                             min_pages;
-  pool_claims_t [  NUM_VRF-1:0]                             pending_pages;
+  pool_claims_t [  NUM_VRF-1:0]                             held_after;
 
   assign vrf_index_s1 = vrf_s1[VRF_IDX_W-1:0];
 
@@ -122,75 +116,78 @@ module chn_alloc_charge
   always_comb begin
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        logic [CLAIM_W-1:0] page_mask;
-        logic [CLAIM_W-1:0] addend;
-        page_mask = (CLAIM_W'(1) << POOL_TOP[pool]) - 1'b1;
-        addend = vrf_hit_s1[vrf] ? CLAIM_W'(charge_round_s1[pool]) : page_mask;
-        min_pages[vrf][pool] = (CLAIM_W'(cfg_pool_min[vrf][pool]) + page_mask) >> POOL_TOP[pool];
-        pending_pages[vrf][pool] = (CLAIM_W'(pending_q[vrf][pool]) + addend) >> POOL_TOP[pool];
+        logic [WORDS_W:0] page_mask;
+        page_mask = ((WORDS_W + 1)'(1) << POOL_TOP[pool]) - 1'b1;
+        min_pages[vrf][pool] = CLAIM_W'(((WORDS_W + 1)'(cfg_pool_min[vrf][pool]) + page_mask) >> POOL_TOP[pool]);
+        held_after[vrf][pool] = CLAIM_W'(held_q[vrf][pool]) + (vrf_hit_s1[vrf] ? CLAIM_W'(hold_s1[pool]) : '0);
       end
     end
   end
 
-  pool_claims_t [NUM_VRF-1:0] min_pages_s2;
-  pool_claims_t [NUM_VRF-1:0] pending_pages_s2;
-  pool_words_t                owned_s2;
-  pool_words_t                pending_s2;
-  pool_words_t                max_s2;
-  logic                       absent_s2;
-  logic         [  VRF_W-1:0] vrf_s2;
-  pool_words_t                charge_s2;
+  pool_claims_t [  NUM_VRF-1:0] min_pages_s2;
+  pool_claims_t [  NUM_VRF-1:0] held_after_s2;
+  pool_claims_t                 requester_held_s2;
+  pool_words_t                  max_s2;
+  logic                         absent_s2;
+  logic         [    VRF_W-1:0] vrf_s2;
+  logic         [VRF_IDX_W-1:0] vrf_index_s2;
+  pool_pages_t                  hold_s2;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      min_pages_s2     <= min_pages;
-      pending_pages_s2 <= pending_pages;
-      owned_s2         <= owned_words[vrf_index_s1];
-      pending_s2       <= pending_q[vrf_index_s1];
-      max_s2           <= cfg_pool_max[vrf_s1];
-      absent_s2        <= absent_s1;
-      vrf_s2           <= vrf_s1;
-      charge_s2        <= charge_s1;
+      min_pages_s2      <= min_pages;
+      held_after_s2     <= held_after;
+      requester_held_s2 <= held_after[vrf_index_s1];
+      max_s2            <= cfg_pool_max[vrf_s1];
+      absent_s2         <= absent_s1;
+      vrf_s2            <= vrf_s1;
+      vrf_index_s2      <= vrf_index_s1;
+      hold_s2           <= hold_s1;
     end
   end
 
   // ===========================================================================
-  // Stage 3: unmet minimums, usage of the requester
+  // Stage 3: unmet minimums, pages of the requester, free pages
   // ===========================================================================
 
-  pool_claims_t [  NUM_VRF-1:0]              unmet_pages;
-  logic         [NUM_POOLS-1:0][QUOTA_W-1:0] usage;
+  // Owned and free pages are read in one cycle, which gives a consistent
+  // snapshot. Holds were read a cycle earlier, so a page taken in between
+  // counts twice and the answer is only more careful.
+  pool_claims_t [NUM_VRF-1:0] unmet_pages;
+  pool_usage_t                usage;
 
   always_comb begin
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        logic [CLAIM_W-1:0] owned_pages;
-        owned_pages = CLAIM_W'(owned_words[vrf][pool]) >> POOL_TOP[pool];
-        unmet_pages[vrf][pool] = (min_pages_s2[vrf][pool] > owned_pages) ? min_pages_s2[vrf][pool] - owned_pages : '0;
+        logic [CLAIM_W-1:0] owned;
+        owned = CLAIM_W'(owned_pages[vrf][pool]);
+        unmet_pages[vrf][pool] = (min_pages_s2[vrf][pool] > owned) ? min_pages_s2[vrf][pool] - owned : '0;
       end
     end
     for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-      usage[pool] = QUOTA_W'(owned_s2[pool]) + QUOTA_W'(pending_s2[pool]) + QUOTA_W'(charge_s2[pool]);
+      usage[pool] = QUOTA_W'(owned_pages[vrf_index_s2][pool]) + QUOTA_W'(requester_held_s2[pool]);
     end
   end
 
   pool_claims_t [  NUM_VRF-1:0]              unmet_pages_s3;
-  pool_claims_t [  NUM_VRF-1:0]              pending_pages_s3;
-  logic         [NUM_POOLS-1:0][QUOTA_W-1:0] usage_s3;
+  pool_claims_t [  NUM_VRF-1:0]              held_after_s3;
+  pool_usage_t                               usage_s3;
+  logic         [NUM_POOLS-1:0][PAGES_W-1:0] free_s3;
   pool_words_t                               max_s3;
   logic                                      absent_s3;
   logic         [    VRF_W-1:0]              vrf_s3;
-  pool_words_t                               charge_s3;
+  pool_pages_t                               hold_s3;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      unmet_pages_s3   <= unmet_pages;
-      pending_pages_s3 <= pending_pages_s2;
-      usage_s3         <= usage;
-      max_s3           <= max_s2;
-      absent_s3        <= absent_s2;
-      vrf_s3           <= vrf_s2;
-      charge_s3        <= charge_s2;
+      unmet_pages_s3 <= unmet_pages;
+      held_after_s3  <= held_after_s2;
+      usage_s3       <= usage;
+      free_s3        <= free_pages;
+      max_s3         <= max_s2;
+      absent_s3      <= absent_s2;
+      vrf_s3         <= vrf_s2;
+      hold_s3        <= hold_s2;
     end
   end
 
@@ -198,34 +195,39 @@ module chn_alloc_charge
   // Stage 4: claim of every VRF on free pages, quota of the requester
   // ===========================================================================
 
-  // A VRF claims the larger of its unmet minimum and its pending charges, both
-  // in whole pages, because its own adds draw on its minimum first.
+  // A VRF claims the larger of its unmet minimum and its held pages, because
+  // its own adds draw on its minimum first. Quota and full apply only in the
+  // pools that the hold grows.
   pool_claims_t [  NUM_VRF-1:0] claim;
   logic         [NUM_POOLS-1:0] quota;
 
   always_comb begin
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        claim[vrf][pool] = (unmet_pages_s3[vrf][pool] > pending_pages_s3[vrf][pool]) ? unmet_pages_s3[vrf][pool]
-                                                                                     : pending_pages_s3[vrf][pool];
+        claim[vrf][pool] = (unmet_pages_s3[vrf][pool] > held_after_s3[vrf][pool]) ? unmet_pages_s3[vrf][pool]
+                                                                                  : held_after_s3[vrf][pool];
       end
     end
     for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-      quota[pool] = absent_s3 || (usage_s3[pool] > QUOTA_W'(max_s3[pool]));
+      logic [QUOTA_W+WORDS_W-1:0] usage_words;
+      usage_words = (QUOTA_W + WORDS_W)'(usage_s3[pool]) << POOL_TOP[pool];
+      quota[pool] = absent_s3 || ((hold_s3[pool] != '0) && (usage_words > (QUOTA_W + WORDS_W)'(max_s3[pool])));
     end
   end
 
-  pool_claims_t [  NUM_VRF-1:0] claim_s4;
-  logic         [NUM_POOLS-1:0] quota_s4;
-  logic         [    VRF_W-1:0] vrf_s4;
-  pool_words_t                  charge_s4;
+  pool_claims_t [  NUM_VRF-1:0]              claim_s4;
+  logic         [NUM_POOLS-1:0]              quota_s4;
+  logic         [NUM_POOLS-1:0][PAGES_W-1:0] free_s4;
+  logic         [    VRF_W-1:0]              vrf_s4;
+  pool_pages_t                               hold_s4;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      claim_s4  <= claim;
-      quota_s4  <= quota;
-      vrf_s4    <= vrf_s3;
-      charge_s4 <= charge_s3;
+      claim_s4 <= claim;
+      quota_s4 <= quota;
+      free_s4  <= free_s3;
+      vrf_s4   <= vrf_s3;
+      hold_s4  <= hold_s3;
     end
   end
 
@@ -250,15 +252,17 @@ module chn_alloc_charge
 
   logic        [NUM_GROUPS-1:0][NUM_POOLS-1:0][GROUP_W-1:0] group_sum_s5;
   logic        [ NUM_POOLS-1:0]                             quota_s5;
+  logic        [ NUM_POOLS-1:0][  PAGES_W-1:0]              free_s5;
   logic        [     VRF_W-1:0]                             vrf_s5;
-  pool_words_t                                              charge_s5;
+  pool_pages_t                                              hold_s5;
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       group_sum_s5 <= group_sum;
       quota_s5     <= quota_s4;
+      free_s5      <= free_s4;
       vrf_s5       <= vrf_s4;
-      charge_s5    <= charge_s4;
+      hold_s5      <= hold_s4;
     end
   end
 
@@ -281,15 +285,17 @@ module chn_alloc_charge
 
   logic        [NUM_PAIRS-1:0][NUM_POOLS-1:0][PAIR_W-1:0] pair_sum_s6;
   logic        [NUM_POOLS-1:0]                            quota_s6;
+  logic        [NUM_POOLS-1:0][  PAGES_W-1:0]             free_s6;
   logic        [    VRF_W-1:0]                            vrf_s6;
-  pool_words_t                                            charge_s6;
+  pool_pages_t                                            hold_s6;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       pair_sum_s6 <= pair_sum;
       quota_s6    <= quota_s5;
+      free_s6     <= free_s5;
       vrf_s6      <= vrf_s5;
-      charge_s6   <= charge_s5;
+      hold_s6     <= hold_s5;
     end
   end
 
@@ -306,15 +312,17 @@ module chn_alloc_charge
 
   logic        [NUM_POOLS-1:0][TOTAL_W-1:0] claimed_s7;
   logic        [NUM_POOLS-1:0]              quota_s7;
+  logic        [NUM_POOLS-1:0][PAGES_W-1:0] free_s7;
   logic        [    VRF_W-1:0]              vrf_s7;
-  pool_words_t                              charge_s7;
+  pool_pages_t                              hold_s7;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
       claimed_s7 <= claimed;
       quota_s7   <= quota_s6;
+      free_s7    <= free_s6;
       vrf_s7     <= vrf_s6;
-      charge_s7  <= charge_s6;
+      hold_s7    <= hold_s6;
     end
   end
 
@@ -322,15 +330,13 @@ module chn_alloc_charge
   // Decision
   // ===========================================================================
 
-  // The merge reserve is the one page that the claims must leave free. Free
-  // pages are read now, later than the claims, so a page taken meanwhile
-  // makes the answer only more careful.
+  // The merge reserve is the one page that the claims must leave free
   logic    [NUM_POOLS-1:0] full;
   status_e                 code;
 
   always_comb begin
     for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-      full[pool] = (charge_s7[pool] != '0) && (claimed_s7[pool] >= TOTAL_W'(free_pages[pool]));
+      full[pool] = (hold_s7[pool] != '0) && (claimed_s7[pool] >= TOTAL_W'(free_s7[pool]));
     end
     if (|quota_s7) begin
       code = STS_QUOTA;
@@ -344,7 +350,7 @@ module chn_alloc_charge
   status_e                   code_q;
   logic                      granted_q;
   logic        [NUM_VRF-1:0] grant_hit_q;
-  pool_words_t               grant_words_q;
+  pool_pages_t               grant_pages_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,7 +369,7 @@ module chn_alloc_charge
       for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
         grant_hit_q[vrf] <= (vrf_s7 == VRF_W'(vrf));
       end
-      grant_words_q <= charge_s7;
+      grant_pages_q <= hold_s7;
     end
   end
 
@@ -371,38 +377,35 @@ module chn_alloc_charge
   assign charge_code = code_q;
 
   // ===========================================================================
-  // Pending charges
+  // Held pages
   // ===========================================================================
 
   // A grant or a release reaches the counts two cycles after it is known, in
   // time for the next request, which reads them no earlier. The operands are
   // registered once more before the per-VRF adders, because each fans out to
-  // every VRF, and the counts add a zero when nothing happened. No charge
-  // exceeds 512 words (a /1 in LF1), so the operands are narrow.
-  localparam int unsigned DELTA_W = 11;
+  // every VRF, and the counts add a zero when nothing happened. A page taken
+  // under a hold leaves the hold in the cycle its owner's count grows.
+  localparam int unsigned DELTA_W = HOLD_W + 2;
 
   typedef logic [NUM_POOLS-1:0][DELTA_W-1:0] pool_deltas_t;
 
-  logic                      release_valid_q;
-  logic        [NUM_VRF-1:0] release_hit_q;
-  pool_words_t               release_words_q;
-  pool_words_t               pool_pending_q;
+  logic                                     release_valid_q;
+  logic        [  NUM_VRF-1:0]              release_hit_q;
+  pool_pages_t                              release_pages_q;
+  logic        [NUM_POOLS-1:0][PAGES_W-1:0] pool_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
       release_hit_q   <= '0;
-      release_words_q <= '0;
+      release_pages_q <= '0;
     end else begin
       release_valid_q <= release_valid;
       if (release_valid) begin
         for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
           release_hit_q[vrf] <= (release_vrf == VRF_W'(vrf));
         end
-        for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-          release_words_q[pool] <= (WORDS_W'(release_pages[pool]) << POOL_TOP[pool]) > pending_q[release_vrf][pool] ?
-                                   pending_q[release_vrf][pool] : WORDS_W'(release_pages[pool]) << POOL_TOP[pool];
-        end
+        release_pages_q <= release_pages;
       end
     end
   end
@@ -425,10 +428,10 @@ module chn_alloc_charge
       update_grant_q   <= granted_q ? grant_hit_q : '0;
       update_release_q <= release_valid_q ? release_hit_q : '0;
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        update_charge_q[pool] <= DELTA_W'(grant_words_q[pool]);
-        update_minus_release_q[pool] <= -DELTA_W'(release_words_q[pool]);
-        update_difference_q[pool]    <= (granted_q ? DELTA_W'(grant_words_q[pool]) : '0)
-                                        - (release_valid_q ? DELTA_W'(release_words_q[pool]) : '0);
+        update_charge_q[pool] <= DELTA_W'(grant_pages_q[pool]);
+        update_minus_release_q[pool] <= -DELTA_W'(release_pages_q[pool]);
+        update_difference_q[pool]    <= (granted_q ? DELTA_W'(grant_pages_q[pool]) : '0)
+                                        - (release_valid_q ? DELTA_W'(release_pages_q[pool]) : '0);
       end
     end
   end
@@ -454,23 +457,31 @@ module chn_alloc_charge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q      <= '0;
-      pool_pending_q <= '0;
+      held_q      <= '0;
+      pool_held_q <= '0;
     end else begin
       for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
         for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-          pending_q[vrf][pool] <= pending_q[vrf][pool]
-                                  + {{(WORDS_W - DELTA_W) {delta[vrf][pool][DELTA_W-1]}}, delta[vrf][pool]};
+          held_q[vrf][pool] <= held_q[vrf][pool]
+                               + {{(PAGES_W - DELTA_W) {delta[vrf][pool][DELTA_W-1]}}, delta[vrf][pool]}
+                               - PAGES_W'(hold_take[pool][vrf]);
         end
       end
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        pool_pending_q[pool] <= pool_pending_q[pool]
-                                + {{(WORDS_W - DELTA_W) {update_difference_q[pool][DELTA_W-1]}}, update_difference_q[pool]};
+        pool_held_q[pool] <= pool_held_q[pool]
+                             + {{(PAGES_W - DELTA_W) {update_difference_q[pool][DELTA_W-1]}}, update_difference_q[pool]}
+                             - PAGES_W'(|hold_take[pool]);
       end
     end
   end
 
-  assign pending_words      = pending_q;
-  assign pool_pending_words = pool_pending_q;
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+        held_words[vrf][pool] = WORDS_W'(held_q[vrf][pool]) << POOL_TOP[pool];
+      end
+      pool_held_words[pool] = WORDS_W'(pool_held_q[pool]) << POOL_TOP[pool];
+    end
+  end
 
 endmodule

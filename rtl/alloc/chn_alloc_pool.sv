@@ -18,21 +18,29 @@ module chn_alloc_pool
     output logic init_done,
 
     // Operation start, one at a time while idle
-    output logic                    idle,
-    output logic                    can_alloc,
-    input  logic                    alloc_start,
-    input  logic [   VRF_IDX_W-1:0] alloc_vrf,
-    input  logic [     CLASS_W-1:0] alloc_class,
-    input  logic                    free_start,
-    input  logic [   VRF_IDX_W-1:0] free_vrf,
-    input  logic [     CLASS_W-1:0] free_class,
-    input  logic [BLOCK_ADDR_W-1:0] free_addr,
+    output logic                           idle,
+    output logic                           can_alloc,
+    input  logic                           alloc_start,
+    input  logic        [   VRF_IDX_W-1:0] alloc_vrf,
+    input  logic        [     CLASS_W-1:0] alloc_class,
+    input  alloc_mode_e                    alloc_mode,
+    input  logic                           free_start,
+    input  logic        [   VRF_IDX_W-1:0] free_vrf,
+    input  logic        [     CLASS_W-1:0] free_class,
+    input  logic        [BLOCK_ADDR_W-1:0] free_addr,
 
     // Allocation result
     output logic                    rsp_valid,
     output logic [BLOCK_ADDR_W-1:0] rsp_addr,
+    output logic                    rsp_page,
+    output logic                    rsp_lent,
+
+    // Merge reserve, and no count left to settle
+    output logic lent,
+    output logic settled,
 
     // Accounting
+    output logic [     NUM_VRF-1:0]                   hold_take,
     output logic [     NUM_VRF-1:0][PAGE_COUNT_W-1:0] owned_pages,
     output logic [PAGE_COUNT_W-1:0]                   free_pages,
     output logic [     WORDS_W-1:0]                   live_words
@@ -45,11 +53,13 @@ module chn_alloc_pool
   localparam int unsigned PAGE_WORDS = 1 << TOP_CLASS;
   localparam int unsigned PAGES = WORDS / PAGE_WORDS;
   localparam int unsigned USABLE_PAGES = PAGES - RESERVED_PAGES;
+  localparam int unsigned RESERVE_BASE = RESERVED_PAGES * PAGE_WORDS;
+  localparam int unsigned SHARED_BASE = RESERVE_BASE + PAGE_WORDS;
   localparam int unsigned LIST_CLASSES = TOP_CLASS;
   localparam int unsigned LIST_IDX_W = (LIST_CLASSES > 1) ? $clog2(LIST_CLASSES) : 1;
 
-  if (WORDS % PAGE_WORDS != 0 || PAGES <= RESERVED_PAGES || (1 << BLOCK_ADDR_W) != WORDS) begin : g_bad_geometry
-    $error("chn_alloc_pool: WORDS must be a power of two holding more than the reserved pages");
+  if (WORDS % PAGE_WORDS != 0 || PAGES < RESERVED_PAGES + 2 || (1 << BLOCK_ADDR_W) != WORDS) begin : g_bad_geometry
+    $error("chn_alloc_pool: WORDS must be a power of two holding the reserve and one shared page");
   end
 
   // Block state at each block start, the free-list successor included
@@ -89,10 +99,19 @@ module chn_alloc_pool
   logic   [BLOCK_ADDR_W-1:0]                                     page_head_q;
   logic                                                          page_head_valid_q;
 
+  // The reserve page is home or lent to one VRF for a block of one class
+  logic   [BLOCK_ADDR_W-1:0]                                     reserve_addr_q;
+  logic                                                          reserve_home_q;
+  logic   [   VRF_IDX_W-1:0]                                     lent_vrf_q;
+  logic   [     CLASS_W-1:0]                                     lent_class_q;
+
   logic   [   VRF_IDX_W-1:0]                                     op_vrf_q;
   logic   [     CLASS_W-1:0]                                     want_class_q;
   logic   [     CLASS_W-1:0]                                     cur_class_q;
   logic   [BLOCK_ADDR_W-1:0]                                     block_q;
+  logic                                                          op_page_q;
+  logic                                                          op_lent_q;
+  logic                                                          adopt_q;
 
   logic   [     NUM_VRF-1:0][PAGE_COUNT_W-1:0]                   owned_q;
   logic   [PAGE_COUNT_W-1:0]                                     free_pages_q;
@@ -118,6 +137,8 @@ module chn_alloc_pool
   logic   [     CLASS_W-1:0]                                     alloc_want;
   logic   [     CLASS_W-1:0]                                     alloc_source;
   logic                                                          alloc_from_list;
+  logic                                                          alloc_take;
+  logic                                                          alloc_lend;
 
   assign alloc_want = (alloc_class > CLASS_W'(TOP_CLASS)) ? CLASS_W'(TOP_CLASS) : alloc_class;
 
@@ -133,7 +154,21 @@ module chn_alloc_pool
     end
   end
 
-  assign can_alloc = alloc_from_list || page_head_valid_q;
+  // Past the VRF's own lists, a held page or the reserve, by mode
+  assign alloc_take = !alloc_from_list && (alloc_mode == ALLOC_HOLD) && page_head_valid_q;
+  assign alloc_lend = !alloc_from_list && (alloc_mode == ALLOC_RESERVE) && reserve_home_q;
+  assign can_alloc  = alloc_from_list || alloc_take || alloc_lend;
+
+  // A free inside the lent page can only be the lent block
+  logic [BLOCK_ADDR_W-TOP_CLASS-1:0] free_page;
+  logic [BLOCK_ADDR_W-TOP_CLASS-1:0] reserve_page;
+  logic                              free_in_lent;
+  logic                              swap_reserve;
+
+  assign free_page    = free_addr[BLOCK_ADDR_W-1:TOP_CLASS];
+  assign reserve_page = reserve_addr_q[BLOCK_ADDR_W-1:TOP_CLASS];
+  assign free_in_lent = !reserve_home_q && (free_page == reserve_page);
+  assign swap_reserve = !reserve_home_q && (op_vrf_q == lent_vrf_q);
 
   // ===========================================================================
   // Operation sequencer
@@ -194,15 +229,22 @@ module chn_alloc_pool
       state_q           <= ST_INIT;
       wait_q            <= 1'b0;
       buddy_is_head_q   <= 1'b0;
-      init_addr_q       <= BLOCK_ADDR_W'(RESERVED_PAGES * PAGE_WORDS);
+      init_addr_q       <= BLOCK_ADDR_W'(SHARED_BASE);
       head_q            <= '0;
       head_valid_q      <= '0;
-      page_head_q       <= BLOCK_ADDR_W'(RESERVED_PAGES * PAGE_WORDS);
+      page_head_q       <= BLOCK_ADDR_W'(SHARED_BASE);
       page_head_valid_q <= 1'b1;
+      reserve_addr_q    <= BLOCK_ADDR_W'(RESERVE_BASE);
+      reserve_home_q    <= 1'b1;
+      lent_vrf_q        <= '0;
+      lent_class_q      <= '0;
       op_vrf_q          <= '0;
       want_class_q      <= '0;
       cur_class_q       <= '0;
       block_q           <= '0;
+      op_page_q         <= 1'b0;
+      op_lent_q         <= 1'b0;
+      adopt_q           <= 1'b0;
       rsp_valid_q       <= 1'b0;
       node_req_en_q     <= 1'b0;
       node_req_write_q  <= 1'b0;
@@ -219,7 +261,7 @@ module chn_alloc_pool
 
       case (state_q)
 
-        // Chain every usable page into the shared page list
+        // Chain every usable page but the reserve into the shared page list
         ST_INIT: begin
           node_req_en_q               <= 1'b1;
           node_req_write_q            <= 1'b1;
@@ -235,16 +277,34 @@ module chn_alloc_pool
         end
 
         ST_IDLE: begin
-          if (alloc_start) begin
+          adopt_q <= 1'b0;
+          if (alloc_start && alloc_lend) begin
+            // The halves of the reserve page stay off every list
+            op_vrf_q       <= alloc_vrf;
+            want_class_q   <= alloc_want;
+            block_q        <= reserve_addr_q;
+            op_page_q      <= 1'b0;
+            op_lent_q      <= 1'b1;
+            reserve_home_q <= 1'b0;
+            lent_vrf_q     <= alloc_vrf;
+            lent_class_q   <= alloc_want;
+            state_q        <= ST_MARK;
+          end else if (alloc_start) begin
             op_vrf_q         <= alloc_vrf;
             want_class_q     <= alloc_want;
             cur_class_q      <= alloc_source;
             block_q          <= alloc_from_list ? source_head : page_head_q;
+            op_page_q        <= alloc_take;
+            op_lent_q        <= 1'b0;
             node_req_en_q    <= 1'b1;
             node_req_write_q <= 1'b0;
             node_req_addr_q  <= alloc_from_list ? source_head : page_head_q;
             wait_q           <= 1'b0;
             state_q          <= ST_POP_WAIT;
+          end else if (free_start && free_in_lent) begin
+            // The lent block comes back, so the reserve is whole again
+            want_class_q   <= free_want;
+            reserve_home_q <= 1'b1;
           end else if (free_start) begin
             op_vrf_q     <= free_vrf;
             want_class_q <= free_want;
@@ -290,7 +350,7 @@ module chn_alloc_pool
           head_valid_q[op_vrf_q][split_list] <= 1'b1;
           cur_class_q                        <= split_class;
           if (split_class == want_class_q) begin
-            state_q <= ST_MARK;
+            state_q <= adopt_q ? ST_IDLE : ST_MARK;
           end
         end
 
@@ -366,18 +426,30 @@ module chn_alloc_pool
           end
         end
 
-        // A whole page goes back to the shared list
+        // A whole page goes back to the shared list, or becomes the reserve
+        // when the reserve is lent to its VRF. The lent page then joins
+        // the VRF, and its split halves go on the VRF's lists.
         ST_FREE_PAGE: begin
-          node_req_en_q               <= 1'b1;
-          node_req_write_q            <= 1'b1;
-          node_req_addr_q             <= block_q;
-          node_req_wdata_q.free       <= 1'b1;
-          node_req_wdata_q.size_class <= CLASS_W'(TOP_CLASS);
-          node_req_wdata_q.next_valid <= page_head_valid_q;
-          node_req_wdata_q.next       <= page_head_q;
-          page_head_q                 <= block_q;
-          page_head_valid_q           <= 1'b1;
-          state_q                     <= ST_IDLE;
+          if (swap_reserve) begin
+            reserve_addr_q <= block_q;
+            reserve_home_q <= 1'b1;
+            block_q        <= reserve_addr_q;
+            cur_class_q    <= CLASS_W'(TOP_CLASS);
+            want_class_q   <= lent_class_q;
+            adopt_q        <= 1'b1;
+            state_q        <= (lent_class_q == CLASS_W'(TOP_CLASS)) ? ST_IDLE : ST_SPLIT;
+          end else begin
+            node_req_en_q               <= 1'b1;
+            node_req_write_q            <= 1'b1;
+            node_req_addr_q             <= block_q;
+            node_req_wdata_q.free       <= 1'b1;
+            node_req_wdata_q.size_class <= CLASS_W'(TOP_CLASS);
+            node_req_wdata_q.next_valid <= page_head_valid_q;
+            node_req_wdata_q.next       <= page_head_q;
+            page_head_q                 <= block_q;
+            page_head_valid_q           <= 1'b1;
+            state_q                     <= ST_IDLE;
+          end
         end
 
         default: state_q <= ST_IDLE;
@@ -416,19 +488,29 @@ module chn_alloc_pool
   // Page counts
   // ===========================================================================
 
-  // Counts follow the list change by one cycle, so decode stays off the adders
+  // Counts follow the list change by one cycle, so decode stays off the adders.
+  // Free pages count the reserve while it is home, and the lent flag moves
+  // with them.
   logic               page_taken_q;
   logic               page_returned_q;
+  logic               reserve_lent_q;
+  logic               reserve_back_q;
   logic [NUM_VRF-1:0] page_vrf_q;
+  logic               lent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_taken_q    <= 1'b0;
       page_returned_q <= 1'b0;
+      reserve_lent_q  <= 1'b0;
+      reserve_back_q  <= 1'b0;
       page_vrf_q      <= '0;
     end else begin
-      page_taken_q    <= (state_q == ST_POP_DATA) && (cur_class_q == CLASS_W'(TOP_CLASS));
-      page_returned_q <= (state_q == ST_FREE_PAGE);
+      page_taken_q <= (state_q == ST_POP_DATA) && (cur_class_q == CLASS_W'(TOP_CLASS));
+      page_returned_q <= (state_q == ST_FREE_PAGE) && !swap_reserve;
+      reserve_lent_q <= idle && alloc_start && alloc_lend;
+      reserve_back_q  <= (idle && !alloc_start && free_start && free_in_lent)
+                         || ((state_q == ST_FREE_PAGE) && swap_reserve);
       for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
         page_vrf_q[vrf] <= (op_vrf_q == VRF_IDX_W'(vrf));
       end
@@ -439,11 +521,17 @@ module chn_alloc_pool
     if (!rst_n) begin
       free_pages_q <= PAGE_COUNT_W'(USABLE_PAGES);
       owned_q      <= '0;
+      lent_q       <= 1'b0;
     end else begin
-      if (page_taken_q) begin
+      if (page_taken_q || reserve_lent_q) begin
         free_pages_q <= free_pages_q - 1'b1;
-      end else if (page_returned_q) begin
+      end else if (page_returned_q || reserve_back_q) begin
         free_pages_q <= free_pages_q + 1'b1;
+      end
+      if (reserve_lent_q) begin
+        lent_q <= 1'b1;
+      end else if (reserve_back_q) begin
+        lent_q <= 1'b0;
       end
       for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
         if (page_vrf_q[vrf] && page_taken_q) begin
@@ -491,6 +579,11 @@ module chn_alloc_pool
   assign idle        = (state_q == ST_IDLE);
   assign rsp_valid   = rsp_valid_q;
   assign rsp_addr    = block_q;
+  assign rsp_page    = op_page_q;
+  assign rsp_lent    = op_lent_q;
+  assign lent        = lent_q;
+  assign settled     = idle && !page_taken_q && !page_returned_q && !reserve_lent_q && !reserve_back_q;
+  assign hold_take   = page_taken_q ? page_vrf_q : '0;
   assign owned_pages = owned_q;
   assign free_pages  = free_pages_q;
   assign live_words  = live_q;

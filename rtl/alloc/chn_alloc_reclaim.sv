@@ -19,7 +19,9 @@ module chn_alloc_reclaim
 
     output logic      pop_valid,
     input  logic      pop_ready,
-    output free_req_t pop_data
+    output free_req_t pop_data,
+
+    output logic empty
 );
 
   localparam int unsigned SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -39,6 +41,7 @@ module chn_alloc_reclaim
   assign pop_age    = age_q[rd_ptr_q];
   assign pop_valid  = (count_q != '0) && (pop_age >= AGE_W'(DELAY));
   assign pop_fire   = pop_valid && pop_ready;
+  assign empty      = (count_q == '0);
 
   // Pointers, count and ages
   always_ff @(posedge clk or negedge rst_n) begin
