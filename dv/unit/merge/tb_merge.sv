@@ -489,6 +489,62 @@ module tb;
     passed++;
   endtask
 
+  // ===========================================================================
+  // Merge time table
+  // ===========================================================================
+
+  typedef struct {
+    string           name;
+    longint unsigned cycles;
+    int unsigned     steps;
+    longint unsigned step_max;
+  } timing_t;
+
+  timing_t timing_q [$];
+
+  // Called right after an entry retires, once the step monitor has seen the retirement
+  task automatic note_time(input string name);
+    @(posedge clk);
+    #0;
+    timing_q.push_back('{name: name, cycles: last_cycles, steps: step_long ? step_count : 1,
+                         step_max: step_long ? step_max : last_cycles});
+  endtask
+
+  function automatic string padded(input string text, input int width);
+    string result = text;
+    while (result.len() < width) result = {result, " "};
+    return result;
+  endfunction
+
+  function automatic void timing_row(input string name, input string cycles, input string steps,
+                                     input string step_max);
+    $display("  %s %10s %6s %10s", padded(name, 48), cycles, steps, step_max);
+  endfunction
+
+  function automatic void print_timing();
+    $display("Merge times at one token in 8 cycles, take to retirement:");
+    timing_row("entry", "cycles", "steps", "max step");
+    foreach (timing_q[i]) begin
+      timing_row(timing_q[i].name, $sformatf("%0d", timing_q[i].cycles), $sformatf("%0d", timing_q[i].steps),
+                 $sformatf("%0d", timing_q[i].step_max));
+    end
+    for (int level = 0; level < 5; level++) begin
+      if (stat_count[level] != 0) begin
+        timing_row($sformatf("%s, mean of %0d", STAT_NAME[level], stat_count[level]),
+                   $sformatf("%0d", stat_total[level] / stat_count[level]), "", "");
+        timing_row($sformatf("%s, maximum", STAT_NAME[level]), $sformatf("%0d", stat_max[level]), "", "");
+      end
+    end
+    if (round_checks != 0) begin
+      timing_row($sformatf("round start to step end, worst of %0d", round_checks), $sformatf("%0d", round_worst),
+                 "", "");
+    end
+    if (retire_checks != 0) begin
+      timing_row($sformatf("short entry commit to retire, worst of %0d", retire_checks),
+                 $sformatf("%0d", retire_wait_worst), "", "");
+    end
+  endfunction
+
   `include "tb_merge_cases.svh"
 
   // ===========================================================================
@@ -517,12 +573,7 @@ module tb;
 `endif
     run_cases();
 
-    for (int level = 0; level < 5; level++) begin
-      if (stat_count[level] != 0) begin
-        $display("%s: %0d merges at one token in 8 cycles, mean %0d cycles, max %0d cycles", STAT_NAME[level],
-                 stat_count[level], stat_total[level] / stat_count[level], stat_max[level]);
-      end
-    end
+    print_timing();
 
     if ((take_count != retire_count) || (done_count != retire_count)) begin
       fail($sformatf("%0d takes, %0d retires, %0d done pulses", take_count, retire_count, done_count));

@@ -115,12 +115,16 @@
   // Short routes over many groups
   task automatic case_short();
     add(1, 32'h8000_0000, 1, 80);
-    $display("/1 add over 512 groups %0d cycles", last_cycles);
+    note_time("/1 add over 512 groups");
     add(1, 32'h8100_0000, 8, 81);
     add(1, 32'h8100_0000, 24, 82);
     add(1, 32'hC000_0000, 3, 83);
+    add(1, 32'h9000_0000, 4, 84);
+    note_time("/4 add over 64 groups");
+    del(1, 32'h9000_0000, 4);
+    note_time("/4 delete over 64 groups");
     del(1, 32'h8000_0000, 1);
-    $display("/1 delete over 512 groups %0d cycles", last_cycles);
+    note_time("/1 delete over 512 groups");
     delete_all(1);
     expect_no_blocks("short");
   endtask
@@ -135,10 +139,11 @@
     check_each   = 1'b1;
     token_period = 8;
     add(1, 32'h2400_0000, 8, 610);
-    $display("/8 add over 256 chunk covers %0d cycles", last_cycles);
+    note_time("/8 add over 256 chunk covers");
     add(1, 32'h2400_0000, 7, 611);
+    note_time("/7 add over 256 chunk covers");
     del(1, 32'h2400_0000, 8);
-    $display("/8 delete over 256 chunk covers %0d cycles", last_cycles);
+    note_time("/8 delete over 256 chunk covers");
     token_period = 1;
     check_each   = 1'b0;
     delete_all(1);
@@ -188,23 +193,28 @@
     token_period = 8;
     add(0, 32'h3200_0000, 16, 500);
     add_cycles = last_cycles;
+    note_time("/16 add over 256 /24s with host routes");
     del(0, 32'h3200_0000, 16);
     del_cycles = last_cycles;
+    note_time("/16 delete over 256 /24s with host routes");
     add(0, 32'h3201_0000, 24, 501);
     l24_cycles = last_cycles;
-    $display("DR-1 /16 add %0d cycles, /16 delete %0d cycles, /24 add in a new chunk %0d cycles",
-             add_cycles, del_cycles, l24_cycles);
+    note_time("/24 add that creates a chunk");
     if ((add_cycles > 16000) || (del_cycles > 16000) || (l24_cycles > 16000)) begin
       fail("DR-1 merge over 16,000 cycles");
     end
     add(0, 32'h3200_0500, 24, 502);
-    $display("/24 modify in a dense chunk %0d cycles", last_cycles);
+    note_time("/24 modify in a dense chunk");
     del(0, 32'h3200_0700, 24);
-    $display("/24 delete in a dense chunk %0d cycles", last_cycles);
+    note_time("/24 delete in a dense chunk");
     add(0, 32'h3200_8000, 17, 503);
-    $display("/17 add over 128 chunk covers in a dense chunk %0d cycles", last_cycles);
+    note_time("/17 add over 128 chunk covers");
     del(0, 32'h3200_8000, 17);
-    $display("/17 delete over 128 chunk covers in a dense chunk %0d cycles", last_cycles);
+    note_time("/17 delete over 128 chunk covers");
+    add(0, 32'h3200_0081, 25, 504);
+    note_time("/25 add in a new level-3 chunk");
+    add(0, 32'h3200_0001, 32, 505);
+    note_time("/32 modify in a level-3 chunk");
     token_period = 1;
     check_each   = 1'b0;
     delete_all(0);
@@ -212,6 +222,91 @@
     token_period = 8;
     check_trie(0, 32'h3200_0000, 16);
     expect_no_blocks("DR-1");
+  endtask
+
+  // Short entries committed beside a long one: groups passed, groups not reached, chunks made and removed
+  task automatic case_rounds();
+    add(0, 32'h4401_0200, 24, 700);
+    add(0, 32'h4541_0300, 24, 701);
+    add(0, 32'h4600_0000, 16, 702);
+    add(0, 32'h4790_0080, 25, 703);
+
+    @(negedge clk);
+    submit(0, 1'b0, 32'h4400_0000, 6, 710);
+    submit(0, 1'b0, 32'h4790_0000, 16, 711);
+    submit(0, 1'b0, 32'h47C1_0500, 24, 712);
+    submit(0, 1'b0, 32'h4402_0000, 20, 713);
+    submit(0, 1'b1, 32'h4541_0300, 24, 0);
+    submit(1, 1'b0, 32'h0B00_0001, 32, 714);
+    submit(0, 1'b0, 32'h4660_0000, 12, 715);
+    submit(1, 1'b0, 32'h5000_0000, 5, 716);
+    fork
+      begin
+        // Committed after the snapshot, so merged in the next round
+        do @(posedge clk); while (!merge_delta_round_start);
+        @(negedge clk);
+        submit(0, 1'b0, 32'h4790_0100, 24, 717);
+        submit(0, 1'b0, 32'h4400_0000, 24, 718);
+      end
+    join
+    wait_all();
+    check_trie(0, 32'h4400_0000, 6);
+    check_trie(1, 32'h5000_0000, 5);
+    check_trie(1, 32'h0B00_0001, 32);
+
+    // A long delete with short changes in its range
+    @(negedge clk);
+    submit(0, 1'b1, 32'h4400_0000, 6, 0);
+    submit(0, 1'b0, 32'h4680_0700, 24, 720);
+    submit(0, 1'b1, 32'h4790_0000, 16, 0);
+    submit(0, 1'b0, 32'h4401_0210, 28, 721);
+    submit(0, 1'b1, 32'h4402_0000, 20, 0);
+    submit(1, 1'b1, 32'h5000_0000, 5, 0);
+    wait_all();
+    check_trie(0, 32'h4400_0000, 6);
+    check_trie(1, 32'h5000_0000, 5);
+    delete_all(0);
+    delete_all(1);
+    expect_no_blocks("rounds");
+  endtask
+
+  // A long add in progress with a burst of short entries, then short entries at the sustained rate
+  task automatic case_progress();
+    token_period = 1;
+    check_each   = 1'b0;
+    for (int i = 0; i < 256; i++) begin
+      add(0, 32'h3300_0000 | (i << 8), 24, 300 + i % 16);
+      add(0, 32'h3300_0001 | (i << 8), 32, 400 + i % 16);
+    end
+    check_each   = 1'b1;
+    token_period = 8;
+
+    @(negedge clk);
+    submit(1, 1'b0, 32'h6000_0000, 3, 800);
+    do @(posedge clk); while (!merge_delta_round_start);
+    @(negedge clk);
+    submit(0, 1'b0, 32'h3300_0000, 17, 801);
+    submit(0, 1'b0, 32'h3300_8000, 17, 802);
+    submit(0, 1'b0, 32'h3300_0500, 24, 803);
+    submit(1, 1'b0, 32'h6001_0000, 24, 804);
+    submit(0, 1'b0, 32'h3300_0181, 25, 805);
+    submit(1, 1'b0, 32'h6002_0000, 20, 806);
+    submit(0, 1'b1, 32'h3300_0700, 24, 0);
+    submit(1, 1'b0, 32'h6003_0000, 16, 807);
+    for (int n = 0; n < 6; n++) begin
+      repeat (4000) @(negedge clk);
+      submit(n % 2, 1'b0, (n % 2 == 0) ? (32'h3300_0000 | (n << 9)) : (32'h6004_0000 | (n << 16)), 17 + n, 810 + n);
+    end
+    wait_all();
+    check_trie(0, 32'h3300_0000, 16);
+    check_trie(1, 32'h6000_0000, 3);
+    token_period = 1;
+    check_each   = 1'b0;
+    delete_all(0);
+    delete_all(1);
+    check_each   = 1'b1;
+    token_period = 8;
+    expect_no_blocks("progress");
   endtask
 
   task automatic run_cases();
@@ -231,4 +326,6 @@
     case_random(150, 1'b1);
     token_random = 1'b0;
     case_dr1();
+    case_rounds();
+    case_progress();
   endtask

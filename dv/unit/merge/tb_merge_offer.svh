@@ -2,6 +2,11 @@
 // tb_merge_offer.svh : delta hand-off model with rounds and step monitor
 // =============================================================================
 
+  // Rest of one long step, and the hand-off latency per entry, in cycles at one token in 8. A
+  // step is a group rebuild and at most 64 chunk covers, measured at 1,178 cycles.
+  localparam int unsigned STEP_BOUND    = 1300;
+  localparam int unsigned HANDOFF_SLACK = 16;
+
   // ===========================================================================
   // Pending entries and offers
   // ===========================================================================
@@ -115,13 +120,99 @@
   end
 
   // ===========================================================================
-  // Step monitor
+  // Entries merged together, applied to the table at retirement
   // ===========================================================================
 
-  // Progress bound of a held long entry, cycles after a round start at one token in 8:
-  // the round's short merges as measured, plus one step and the hand-off latency per entry
-  localparam int unsigned STEP_BOUND   = 2600;
-  localparam int unsigned HANDOFF_SLACK = 16;
+  longint unsigned short_merge_sum;
+  longint unsigned retire_wait_worst;
+  longint unsigned retire_bound_worst;
+  int unsigned     retire_checks;
+  longint unsigned sum_at_commit [int unsigned];
+  int unsigned     retired_total;
+  int unsigned     retired_at_commit [int unsigned];
+
+  function automatic void apply_entry(input delta_route_t route);
+    int index;
+    index = find_route(route.vrf, route.prefix, route.len);
+    if (route.del) begin
+      if (index >= 0) table_q[route.vrf].delete(index);
+    end else if (index >= 0) begin
+      table_q[route.vrf][index].nh = route.nh;
+    end else begin
+      table_q[route.vrf].push_back('{prefix: route.prefix, len: route.len, nh: route.nh});
+    end
+  endfunction
+
+  function automatic delta_route_t make_route(input int vrf, input bit del, input bit [31:0] prefix, input int len,
+                                              input int nh);
+    delta_route_t route;
+    int           fb;
+    route        = '0;
+    route.del    = del;
+    route.vrf    = VRF_W'(vrf);
+    route.prefix = prefix & mask_of(len);
+    route.len    = LEN_W'(len);
+    route.nh     = NH_W'(nh);
+    if (del) begin
+      fb = lpm(vrf, route.prefix, 0, len - 1);
+      if (fb >= 0) begin
+        route.fallback = '{valid: 1'b1, len: LEN_W'(table_q[vrf][fb].len), nh: NH_W'(table_q[vrf][fb].nh)};
+      end
+    end
+    return route;
+  endfunction
+
+  // Commit without waiting; the fallback is taken from the table as it stands
+  task automatic submit(input int vrf, input bit del, input bit [31:0] prefix, input int len, input int nh);
+    int unsigned idx;
+    idx = commit_entry(make_route(vrf, del, prefix, len, nh), !del, 1'b1);
+    sum_at_commit[idx]     = short_merge_sum;
+    retired_at_commit[idx] = retired_total;
+  endtask
+
+  task automatic wait_all();
+    longint unsigned start = cycle;
+    while (flight.num() != 0) begin
+      @(negedge clk);
+      if (cycle - start > 20 * MERGE_WATCHDOG) begin
+        fail($sformatf("%0d committed entries not retired", flight.num()));
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
+    end
+  endtask
+
+  // A short entry retires within the rest of one long step, the short merges ahead of it and its own merge
+  always @(posedge clk) begin
+    if (rst_n && merge_delta_retire) begin
+      automatic int unsigned idx = merge_delta_retire_idx;
+      retired_total++;
+      if (flight.exists(idx) && !is_long(flight[idx].route)) begin
+        short_merge_sum += cycle - flight[idx].take_cycle;
+      end
+      if (flight.exists(idx) && flight[idx].tracked) begin
+        if (!is_long(flight[idx].route) && (token_period == 8) && !token_random) begin
+          automatic longint unsigned waited = cycle - flight[idx].commit_cycle;
+          automatic longint unsigned ahead  = short_merge_sum - sum_at_commit[idx];
+          automatic longint unsigned bound  = STEP_BOUND + ahead +
+                                              HANDOFF_SLACK * (retired_total - retired_at_commit[idx]);
+          retire_checks++;
+          if (waited > retire_wait_worst) retire_wait_worst = waited;
+          if (bound > retire_bound_worst) retire_bound_worst = bound;
+          if (waited > bound) begin
+            fail($sformatf("/%0d retired %0d cycles after its commit, bound %0d", flight[idx].route.len, waited,
+                           bound));
+          end
+        end
+        apply_entry(flight[idx].route);
+        flight.delete(idx);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Step monitor
+  // ===========================================================================
 
   bit              step_open;
   bit              step_long;
