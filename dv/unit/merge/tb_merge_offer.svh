@@ -232,6 +232,9 @@
     if (step_long) begin
       step_count++;
       if (took > step_max) step_max = took;
+      if ((token_period == 8) && !token_random && (took > STEP_BOUND)) begin
+        fail($sformatf("long step took %0d cycles, bound %0d", took, STEP_BOUND));
+      end
     end
     step_open = 1'b0;
     if (step_long && round_watch) begin
