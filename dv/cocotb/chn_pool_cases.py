@@ -234,9 +234,13 @@ class Blocks:
         return prefix
 
 
-async def fill_lf1(env, vrf, spare=1, most=60):
-    """Long routes of one VRF take one LF1 word per group until spare pages are left free."""
-    blocks = Blocks(0x80000000, 1)
+async def fill_lf1(env, spare=1, most=60):
+    """Long routes take one LF1 word per group until spare pages are left free.
+
+    A page of 16 groups is 1/64 of one VRF's addresses, so the upper halves of
+    both VRFs are used.
+    """
+    blocks = {vrf: Blocks(0x80000000, 1) for vrf in (0, 1)}
     placed = []
     for _ in range(most):
         state = await quiesce(env)
@@ -244,20 +248,25 @@ async def fill_lf1(env, vrf, spare=1, most=60):
         if room <= 0:
             break
         length = next(length for length in range(1, 7) if hold_pages(length)[LF1] <= room)
-        prefix = blocks.take(length)
-        if prefix is None:
+        choice = None
+        for shorter in range(length, 7):
+            for vrf in (0, 1):
+                if choice is None and any(size <= shorter for _, size in blocks[vrf].free):
+                    choice = (vrf, shorter)
+        if choice is None:
             raise TestFailure("no address range left for the LF1 fill")
+        vrf, length = choice
+        prefix = blocks[vrf].take(length)
         record, code = await predicted_add(env, vrf, length, prefix, 2000 + len(placed), state)
-        if code == CODE_OK:
-            placed.append(record.command.key)
-        else:
+        if code != CODE_OK:
             break
+        placed.append(record.command.key)
     state = await quiesce(env)
-    env.log.info("LF1 fill: %d long routes in VRF %d, %d LF1 pages free", len(placed), vrf, state.free[LF1])
+    env.log.info("LF1 fill: %d long routes, %d LF1 pages free", len(placed), state.free[LF1])
     return placed, state
 
 
-async def fill_lf3(env, vrf, spare=1, batch=48):
+async def fill_lf3(env, spare=1, batch=48, vrf=0):
     """Host routes of one VRF, each in a /24 of its own, until spare LF3 pages are left free."""
     placed = []
     index = 0
@@ -290,7 +299,7 @@ async def reserve_deletes(dut, name, fill, rounds=2):
     await load(env, routes)
     await quiesce(env)
 
-    placed, state = await fill(env, 0)
+    placed, state = await fill(env)
     filled = LF1 if fill is fill_lf1 else LF3
     env.log.info("after the fill: %s", describe(state, 0))
     if state.free[filled] != 1:
@@ -352,7 +361,7 @@ async def long_delete(dut, spare=4):
     other = {(1, 16, 0x0A000000 | (2 * index + 1) << 16): 760 + index for index in range(20)}
     other[(1, 8, 0x0A000000)] = 790
     await load(env, {slash8: 699, **inner, **other})
-    await fill_lf1(env, 0, spare=spare)
+    await fill_lf1(env, spare=spare)
 
     # /10s fill the VRF's free LF1 words, then the one page they take, so no free block is left
     state = await quiesce(env)
