@@ -34,7 +34,10 @@ module chn_delta_chk
     input delta_route_t                                        delta_merge_route,
     input logic                                                merge_delta_take,
     input logic                                                merge_delta_retire,
-    input logic         [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx
+    input logic         [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx,
+    input logic                                                merge_delta_long_held,
+    input logic                                                round_open_q,
+    input logic         [DELTA_ENTRIES-1:0]                    round_snapshot_q
 );
 
   delta_key_t [DELTA_ENTRIES-1:0] entry_key;
@@ -233,5 +236,18 @@ module chn_delta_chk
   else $error("commit and cancel together");
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // ===========================================================================
+  // Rounds between the steps of a long entry
+  // ===========================================================================
+
+  a_no_long_take_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_take && merge_delta_long_held |->
+      (delta_merge_route.len == '0) || (delta_merge_route.len >= LEN_W'(10)));
+
+  a_take_from_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_take && round_open_q |-> round_snapshot_q[delta_merge_idx]);
 
 endmodule

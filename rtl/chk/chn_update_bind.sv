@@ -31,7 +31,10 @@ bind chn_delta_buf chn_delta_chk #(
     .delta_merge_route     (delta_merge_route),
     .merge_delta_take      (merge_delta_take),
     .merge_delta_retire    (merge_delta_retire),
-    .merge_delta_retire_idx(merge_delta_retire_idx)
+    .merge_delta_retire_idx(merge_delta_retire_idx),
+    .merge_delta_long_held (merge_delta_long_held),
+    .round_open_q          (u_offer.round_open_q),
+    .round_snapshot_q      (u_offer.round_snapshot_q)
 );
 
 bind chn_upd_proc chn_update_chk #(
