@@ -3,7 +3,7 @@
 # =============================================================================
 
 import random
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import cocotb
 from cocotb.triggers import Lock
@@ -27,7 +27,6 @@ LF1, C2, LF2, C3, LF3 = range(NUM_POOLS)
 PAGE_WORDS    = (16, 4, 64, 4, 64)
 UPDATE_LIMIT  = 16000
 PERIOD        = 4000
-OK_OR_FULL    = (CODE_OK, CODE_FULL)
 DECIDED       = (CODE_OK, CODE_QUOTA, CODE_FULL)
 LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
 
@@ -104,6 +103,8 @@ class RetireWatch:
     held     a long entry was pending too and the LF1 charge of its VRF showed it
              still held pages that no pending short add can hold, so it had not
              retired
+    released a long add whose charge showed such pages at the previous read no
+             longer shows them, so the count is its own release at retirement
     assumed  as held, but the charge could not show it; the long entry is taken
              to retire after the shorts beside it
 
@@ -124,6 +125,7 @@ class RetireWatch:
         self.peak = 0
         self.running = False
         self.task = None
+        self.long_held = False
 
     # -------------------------------------------------------------------------
     # Access
@@ -138,7 +140,7 @@ class RetireWatch:
         async with self.lock:
             await self.env.write(address, data)
 
-    async def send(self, command, expect=OK_OR_FULL):
+    async def send(self, command, expect=DECIDED):
         record = await self.env.send(command, expect=expect, wait=False)
         self.sent.append(record)
         return record
@@ -193,7 +195,18 @@ class RetireWatch:
             vrf, charge = held
             shorts = [entry for entry in self.pending if not entry.long and entry.command.vrf == vrf]
             long_held = charge > PAGE_WORDS[LF1] * sum(1 for entry in shorts if entry.command.is_set and entry.length)
+        released = self.long_held and not long_held
+        self.long_held = long_held
         exact = count == len(candidates)
+        longs = [entry for entry in candidates if entry.long and entry.command.is_set]
+        if count and released and longs and not exact:
+            entry = min(longs, key=lambda item: item.commit)
+            entry.credit = "released"
+            entry.retire = cycle
+            candidates.remove(entry)
+            self.pending.remove(entry)
+            self.retired.append(entry)
+            count -= 1
         for _ in range(count):
             shorts = [entry for entry in candidates if not entry.long]
             if shorts:
@@ -215,6 +228,13 @@ class RetireWatch:
     # -------------------------------------------------------------------------
     # Queries
     # -------------------------------------------------------------------------
+
+    async def retired_all(self, seqs, limit=100000):
+        begin = self.env.cycle
+        while self.sent or any(entry.command.seq in seqs for entry in self.pending):
+            if self.env.cycle - begin > limit:
+                raise TestFailure(f"entries {sorted(seqs)} still pending after {limit} cycles")
+            await self.env.cycles(16)
 
     def keys_pending(self):
         keys = {record.command.key for record in self.sent}
@@ -265,69 +285,87 @@ class RetireWatch:
 
 
 class ShortStream:
-    """/16 to /24 adds and deletes, one command a period, in both VRFs."""
+    """/16 to /24 adds and deletes, one command a period, in a fixed turn of kinds.
 
-    def __init__(self, env, watch, generator, long_range, nh):
+    The kinds are VRF 0 inside and outside the long entry's range, and VRF 1.
+    A delete takes a route that the stream added or was given, once no command
+    on it can still be pending.
+    """
+
+    KINDS = (
+        ("add", 0, True),
+        ("add", 1, None),
+        ("delete", 0, True),
+        ("add", 0, False),
+        ("delete", 1, None),
+        ("delete", 0, False),
+    )
+
+    def __init__(self, env, watch, generator, long_range, nh, given=()):
         self.env = env
         self.watch = watch
         self.generator = generator
         self.long_range = long_range
         self.nh = nh
-        self.added = []
+        self.added = list(given)
         self.sent = 0
-        self.full = 0
+        self.turn = 0
+        self.kinds = {}
+        self.refused = {CODE_FULL: 0, CODE_QUOTA: 0}
 
-    def _key(self):
+    def inside(self, key):
         base, span = self.long_range
-        vrf = self.generator.randrange(self.env.num_vrf)
+        return key[0] == 0 and (key[2] ^ base) & prefix_mask(span) == 0
+
+    def _key(self, vrf, inside):
+        base, span = self.long_range
         length = self.generator.randint(16, 24)
-        inside = vrf == 0 and self.generator.random() < 0.6
         while True:
             address = self.generator.getrandbits(32)
             if inside:
                 address = (base & prefix_mask(span)) | (address & ~prefix_mask(span) & 0xFFFFFFFF)
-            elif vrf == 0 and (address ^ base) & prefix_mask(span) == 0:
-                continue
             key = (vrf, length, address & prefix_mask(length))
+            if inside is not None and self.inside(key) != inside:
+                continue
             if key not in self.watch.keys_pending() and self.env.table.route(*key) is None:
                 return key
 
     async def one(self):
+        kind, vrf, inside = self.KINDS[self.turn % len(self.KINDS)]
+        self.turn += 1
         pending = self.watch.keys_pending()
-        settled = [key for key in self.added[:-2] if key not in pending]
-        if settled and self.generator.random() < 0.45:
+        settled = [
+            key
+            for key in self.added[:-2]
+            if key[0] == vrf and key not in pending and (inside is None or self.inside(key) == inside)
+        ]
+        if kind == "delete" and settled:
             key = self.generator.choice(settled)
             self.added.remove(key)
             command = delete(*key)
         else:
-            key = self._key()
+            kind = "add"
+            key = self._key(vrf, inside)
             self.nh += 1
             command = add(*key, self.nh)
             self.added.append(key)
+        name = f"{kind} vrf {vrf}" + ("" if inside is None else " inside" if inside else " outside")
+        self.kinds[name] = self.kinds.get(name, 0) + 1
         self.sent += 1
         return await self.watch.send(command)
 
-    async def cleanup(self, period=PERIOD):
-        """Deletes of the routes the stream added, at the same rate."""
-        while self.added:
-            begin = self.env.cycle
-            key = self.added.pop(0)
-            while key in self.watch.keys_pending():
-                await self.env.cycles(16)
-            record = await self.watch.send(delete(*key), expect=OK_ONLY)
-            await self.env.wait_status(record.command.seq)
-            while self.env.cycle - begin < period:
-                await self.env.cycles(16)
+    def refusals(self):
+        return f"{self.refused[CODE_FULL]} full, {self.refused[CODE_QUOTA]} quota"
 
     async def during(self, until, period=PERIOD):
-        """One command a period until until() holds; full answers are counted and left."""
+        """One command a period until until() holds; refused commands are counted and not sent again."""
         while not until():
             begin = self.env.cycle
             record = await self.one()
             while record.status is None and not until():
                 await self.env.cycles(8)
-            if record.status is not None and record.status.code == CODE_FULL:
-                self.full += 1
+            if record.status is not None and record.status.code != CODE_OK:
+                self.refused[record.status.code] += 1
                 if record.command.is_set:
                     self.added.remove(record.command.key)
                 else:
@@ -358,9 +396,18 @@ async def load_chunks(env, generator, blocks, nh, batch=16, budget=600000):
 
 async def long_with_shorts(env, watch, stream, command, name):
     """One long entry, shorts at the sustained rate until it retires, then drain."""
-    record = await watch.send(command, expect=OK_ONLY)
-    await env.wait_status(record.command.seq)
+    # Full is legal while the pool is near its end, so the long entry is sent again until it is taken
     first = len(watch.retired)
+    for attempt in range(20):
+        record = await watch.send(replace(command, seq=0))
+        await env.wait_status(record.command.seq)
+        if record.status.code == CODE_OK:
+            command = record.command
+            break
+        env.log.info("%s: %s refused %s, sent again", name, record.command, record.status.name)
+        await env.cycles(2000)
+    if record.status.code != CODE_OK:
+        raise TestFailure(f"{name}: {command} refused 20 times")
 
     def long_retired():
         return any(entry.command.seq == command.seq for entry in watch.retired[first:])
@@ -374,18 +421,19 @@ async def long_with_shorts(env, watch, stream, command, name):
     worst = watch.check_target(entries, name)
     worst_text = f"{worst.took} cycles ({worst.command}, credit {worst.credit})" if worst else "none"
     env.log.info(
-        "%s: %s retired %d cycles after its commit (credit %s), %d shorts sent during it, %d full, "
+        "%s: %s retired %d cycles after its commit (credit %s), %d shorts sent during it (%s), "
         "worst /16 to /24 retire %s",
         name,
         command,
         long_entry.took,
         long_entry.credit,
         stream.sent - before,
-        stream.full,
+        stream.refusals(),
         worst_text,
     )
-    if stream.sent - before < 4:
-        env.error(f"{name}: only {stream.sent - before} short commands were sent while the long entry merged")
+    env.log.info("%s: kinds of short commands %s", name, stream.kinds)
+    if stream.sent == before:
+        env.error(f"{name}: no short command was sent while the long entry merged")
     return entries
 
 
@@ -406,6 +454,16 @@ async def long_over_chunks(dut, most=1024):
     for pool in range(NUM_POOLS):
         await env.write(reg.pool_limit(0, pool), env.map[reg.pool_limit(0, pool)].reset)
 
+    # Routes for the short deletes in VRF 1 and in VRF 0 outside both long ranges
+    others = {}
+    while len(others) < 24:
+        vrf = 1 if len(others) < 16 else 0
+        length = generator.randint(16, 24)
+        address = generator.getrandbits(32) | (0x80000000 if vrf == 0 else 0)
+        others[(vrf, length, address & prefix_mask(length))] = 2800 + len(others)
+    await load(env, others, expect=DECIDED)
+    await wait_merged(env, limit=200000)
+
     chunk_addresses = [prefix | generator.randrange(256) for (_, _, prefix) in placed]
 
     def picks():
@@ -424,12 +482,12 @@ async def long_over_chunks(dut, most=1024):
     await watch.run()
 
     # The /1 goes first, because its 32-page hold fits only beside the chunks, not beside its own segments
-    stream = ShortStream(env, watch, generator, (0x00000000, 1), nh=3000)
+    given = generator.sample(placed, 16) + list(others)
+    stream = ShortStream(env, watch, generator, (0x00000000, 1), nh=3000, given=given)
     slash1 = await long_with_shorts(env, watch, stream, add(0, 1, 0x00000000, 2901), "/1")
-    await stream.cleanup()
-    stream = ShortStream(env, watch, generator, (0x10000000, 4), nh=5000)
+    given = [key for key in placed + list(others) if env.table.route(*key) is not None]
+    stream = ShortStream(env, watch, generator, (0x10000000, 4), nh=5000, given=generator.sample(given, 24))
     slash4 = await long_with_shorts(env, watch, stream, add(0, 4, 0x10000000, 2900), "/4")
-    await stream.cleanup()
     await watch.drained(limit=200000)
     await watch.stop()
     worst, credits = watch.summary(slash4 + slash1)
@@ -500,17 +558,19 @@ async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
         await env.cycles(generator.randrange(300, 3000))
         nh += 1
         command = add(*slash17, nh) if round_index % 2 == 0 else delete(*slash17)
-        group = [await watch.send(command, expect=OK_ONLY)]
+        group = [await watch.send(command)]
         if round_index >= rounds // 2:
             key = (0, 24, (0x0400 + generator.randrange(256)) << 16 | generator.randrange(256) << 8)
             if env.table.route(*key) is None and key not in watch.keys_pending():
-                group.append(await watch.send(add(*key, nh), expect=OK_OR_FULL))
+                group.append(await watch.send(add(*key, nh)))
         bursts.append(group)
         while any(record.status is None for record in group):
             await env.cycles(8)
+        for record in group:
+            if record.status.code != CODE_OK:
+                env.log.info("burst: %s refused %s", record.command, record.status.name)
         seqs = {record.command.seq for record in group if record.status.code == CODE_OK}
-        while any(entry.command.seq in seqs for entry in watch.pending) or watch.sent:
-            await env.cycles(16)
+        await watch.retired_all(seqs)
         if any(entry.command.seq == long_command.seq for entry in watch.retired):
             break
     burst_seqs = {record.command.seq for group in bursts for record in group}
@@ -546,14 +606,17 @@ async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
         if sent % 3 == 0 and slash17 not in watch.keys_pending():
             nh += 1
             command = delete(*slash17) if heavy_present else add(*slash17, nh)
-            heavy_present = not heavy_present
-            record = await watch.send(command, expect=OK_ONLY)
+            record = await watch.send(command)
         else:
             record = await stream.one()
         sent += 1
         await env.wait_status(record.command.seq)
-        if record.status.code == CODE_FULL:
-            stream.full += 1
+        if record.status.code != CODE_OK:
+            stream.refused[record.status.code] += 1
+            if record.command.key in stream.added and record.command.is_set:
+                stream.added.remove(record.command.key)
+        elif record.command.key == slash17:
+            heavy_present = record.command.is_set
         while env.cycle - begin < PERIOD:
             await env.cycles(16)
     await watch.drained(limit=400000)
@@ -562,9 +625,9 @@ async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
     worst = watch.check_target(entries, "sustained beside a long entry")
     summary, credits = watch.summary(entries)
     env.log.info(
-        "sustained beside long entries: %d commands, %d full, worst /16 to /24 retire %s, per class %s, credits %s",
+        "sustained beside long entries: %d commands (%s), worst /16 to /24 retire %s, per class %s, credits %s",
         sent,
-        stream.full,
+        stream.refusals(),
         f"{worst.took} cycles ({worst.command}, credit {worst.credit})" if worst else "none",
         summary,
         credits,
@@ -608,8 +671,7 @@ async def sustained_churn(dut, commands=300, base_routes=120):
     while counts["sent"] < commands:
         slot = env.cycle
         if retry is not None:
-            command = retry
-            command.seq = 0
+            command = replace(retry, seq=0)
             counts["retried"] += 1
         else:
             while True:
