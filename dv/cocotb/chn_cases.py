@@ -23,10 +23,11 @@ from chn_model import (
     OP_DELETE,
     OP_MODIFY,
     Command,
+    hold_pages,
     prefix_mask,
 )
 from chn_model import registers as reg
-from chn_model.commands import NUM_POOLS
+from chn_model.commands import NUM_POOLS, PAGE_WORDS
 from chn_routes import SEEDS, Churn, Sites, enterprise_table, small_table
 
 OK_ONLY    = (CODE_OK,)
@@ -801,8 +802,8 @@ async def delete_during_merge(dut):
     all_ports(env, address_source(env, generator, addresses))
     for pool in range(NUM_POOLS):
         usage = await env.read(reg.pool_usage(0, pool)) & 0xFFFF
-        charge_room = 8 if pool == 0 else 0
-        await env.write(reg.pool_limit(0, pool), (usage + charge_room) << 16)
+        room = hold_pages(16)[pool] * PAGE_WORDS[pool]
+        await env.write(reg.pool_limit(0, pool), (usage + room) << 16)
     for _ in range(3):
         record = await env.send(add(0, 16, base, 199), expect=DECIDED)
         await env.cycles(generator.randrange(0, 60))

@@ -86,6 +86,19 @@ async def check_maximum(env, vrf, pools=range(NUM_POOLS), what=""):
             env.error(f"{what}: VRF {vrf} owns {used} {POOLS[pool]} words, above its maximum of {maximum}")
 
 
+async def watch_free(env, pool, limit=STEP_WATCH):
+    """Wait for the delta buffer to empty; returns the fewest free pages of the pool seen meanwhile."""
+    begin = env.cycle
+    lowest = None
+    while True:
+        free = (await env.read(reg.pool_free(pool)) & 0x1FFFF) // PAGE_WORDS[pool]
+        lowest = free if lowest is None else min(lowest, free)
+        if not await env.read(reg.DELTA_OCC) & 0x1FF:
+            return lowest
+        if env.cycle - begin > limit:
+            raise TestFailure(f"delta buffer not empty {limit} cycles after the deletes")
+
+
 def light_traffic(env, generator, keys, vrfs=(0, 1), rate=0.3):
     addresses = route_addresses(generator, keys, per_route=1)
     all_ports(env, address_source(env, generator, addresses, vrfs=vrfs), valid_rate=rate)
@@ -318,13 +331,18 @@ async def reserve_deletes(dut, name, fill, rounds=2):
             first = await env.send(delete(*first_key), expect=(CODE_OK,))
             second = await env.send(delete(*second_key), expect=(CODE_OK,))
             begin = env.cycle
-            await wait_merged(env, limit=STEP_WATCH)
+            lowest = await watch_free(env, pool)
             after = await quiesce(env)
             env.log.info(
-                "%s round %d: deletes committed in %d and %d retired within %d cycles, %s free pages %d then %d",
+                "%s round %d: deletes committed in %d and %d retired within %d cycles, %s free pages %d, "
+                "at least %d during the steps, %d after",
                 node, round_index, first.status_cycle, second.status_cycle, env.cycle - begin,
-                POOLS[pool], before.free[pool], after.free[pool],
+                POOLS[pool], before.free[pool], lowest, after.free[pool],
             )
+
+            # A top-class copy never fits in the VRF's own pages, so each step lends the reserve
+            if lowest >= before.free[pool]:
+                env.error(f"{node} round {round_index}: POOL_FREE[{pool}] never showed the reserve lent")
             for index in range(NUM_POOLS):
                 if after.free[index] < before.free[index]:
                     env.error(
