@@ -582,7 +582,7 @@ async def lower_maximum(dut, commands=120):
 
 async def near_limits(dut, commands=900, window=6, checkpoint=150):
     env, generator = await start(dut, "near_limits")
-    churner = Churn("churn", vrfs=(0, 1), add=0.5, modify=0.2)
+    churner = Churn("churn", vrfs=(0, 1), add=0.6, modify=0.15)
     base = {}
     for vrf in (0, 1):
         table, sites = enterprise_table("churn", vrf, 60, generator=random.Random(SEEDS["near_limits"] + vrf))
@@ -591,12 +591,14 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
     await load(env, base)
     state = await quiesce(env)
 
-    # Each VRF two or three pages above what it owns, and VRF 1 pledging part of LF3
+    # Each VRF four or six pages above what it owns, and VRF 1 pledging all but six free LF3 pages, so
+    # that VRF 0 meets full in LF3 before its quota there
     for vrf in (0, 1):
         for pool in range(NUM_POOLS):
-            room = 2 + (vrf + pool) % 2
+            room = 10 if (vrf, pool) == (0, LF3) else 4 + 2 * ((vrf + pool) % 2)
             await set_limit(env, vrf, pool, maximum=(state.owned[vrf][pool] + room) * PAGE_WORDS[pool])
-    await set_limit(env, 1, LF3, minimum=(state.owned[1][LF3] + state.free[LF3] // 2) * PAGE_WORDS[LF3])
+    pledge = state.owned[1][LF3] + max(0, state.free[LF3] - 6)
+    await set_limit(env, 1, LF3, minimum=pledge * PAGE_WORDS[LF3])
 
     def source():
         vrf = generator.randrange(2)
@@ -641,6 +643,8 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
         "DELTA_OCC %d at the end",
         commands, counts[CODE_OK], counts[CODE_QUOTA], counts[CODE_FULL], checked, occupancy,
     )
+    if not counts[CODE_QUOTA] or not counts[CODE_FULL]:
+        env.error("the run never met both quota and full, so the VRFs were not near their limits")
     await restore_limits(env)
     await env.drain_lookups()
     await check_pools(env)
