@@ -13,39 +13,75 @@ MODEL_LIMIT  := 300
 # Runs that must pass: name, source, constant overrides
 # -----------------------------------------------------------------------------
 
-MODEL_RUNS := protocol_default protocol_levels pipeline pipeline_reuse
+MODEL_RUNS := protocol_default protocol_levels protocol_chunks protocol_ahead protocol_passed \
+              protocol_two_long pipeline pipeline_reuse
 
-model_protocol_default_SRC := update_protocol
-model_protocol_default_SET := OMITTED_KEY=2
-model_protocol_levels_SRC  := update_protocol
-model_protocol_levels_SET  := OMITTED_KEY=0
-model_pipeline_SRC         := pipeline
-model_pipeline_SET         :=
-model_pipeline_reuse_SRC   := pipeline
-model_pipeline_reuse_SET   := RECLAIM_DELAY=1 CHECK_FREE=false
+# Protocol runs pick three keys of the catalogue in update_protocol.m
+PROTOCOL_DEFAULT := KEY_A=0 KEY_B=1 KEY_C=3 LONG_STEPS=false
+PROTOCOL_LEVELS  := KEY_A=1 KEY_B=2 KEY_C=3 LONG_STEPS=false
+PROTOCOL_CHUNKS  := KEY_A=1 KEY_B=3 KEY_C=4
+PROTOCOL_AHEAD   := KEY_A=1 KEY_B=4 KEY_C=5
+PROTOCOL_PASSED  := KEY_A=1 KEY_B=4 KEY_C=5 WALK_DOWN=true
+PROTOCOL_TWO     := KEY_A=1 KEY_B=4 KEY_C=6
+
+model_protocol_default_SRC  := update_protocol
+model_protocol_default_SET  := $(PROTOCOL_DEFAULT)
+model_protocol_levels_SRC   := update_protocol
+model_protocol_levels_SET   := $(PROTOCOL_LEVELS)
+model_protocol_chunks_SRC   := update_protocol
+model_protocol_chunks_SET   := $(PROTOCOL_CHUNKS)
+model_protocol_ahead_SRC    := update_protocol
+model_protocol_ahead_SET    := $(PROTOCOL_AHEAD)
+model_protocol_passed_SRC   := update_protocol
+model_protocol_passed_SET   := $(PROTOCOL_PASSED)
+model_protocol_two_long_SRC := update_protocol
+model_protocol_two_long_SET := $(PROTOCOL_TWO)
+model_pipeline_SRC          := pipeline
+model_pipeline_SET          :=
+model_pipeline_reuse_SRC    := pipeline
+model_pipeline_reuse_SET    := RECLAIM_DELAY=1 CHECK_FREE=false
 
 # -----------------------------------------------------------------------------
 # Runs with one rule removed, each must report its counterexample
 # -----------------------------------------------------------------------------
 
 MODEL_FAULTS := no_lock no_withdraw early_search frozen_fb no_default_fb \
+                split_step stale_group second_long early_step open_round no_retire_round \
                 early_commit early_free early_retire short_reclaim
 
 model_no_lock_SRC          := update_protocol
-model_no_lock_SET          := LOCK_TARGET=false
+model_no_lock_SET          := $(PROTOCOL_DEFAULT) LOCK_TARGET=false
 model_no_lock_EXPECT       := commit overwrites an entry that is no longer pending
 model_no_withdraw_SRC      := update_protocol
-model_no_withdraw_SET      := WITHDRAW_OFFER=false
+model_no_withdraw_SET      := $(PROTOCOL_DEFAULT) WITHDRAW_OFFER=false
 model_no_withdraw_EXPECT   := take of an entry that is locked or not pending
 model_early_search_SRC     := update_protocol
-model_early_search_SET     := SEARCH_AFTER_WRITE=false
+model_early_search_SET     := $(PROTOCOL_DEFAULT) SEARCH_AFTER_WRITE=false
 model_early_search_EXPECT  := at most one visible entry per key
 model_frozen_fb_SRC        := update_protocol
-model_frozen_fb_SET        := REWRITE_FROZEN_FB=false
+model_frozen_fb_SET        := $(PROTOCOL_DEFAULT) REWRITE_FROZEN_FB=false
 model_frozen_fb_EXPECT     := lookup equals longest committed match
 model_no_default_fb_SRC    := update_protocol
-model_no_default_fb_SET    := FALLBACK_DEFAULT=false
+model_no_default_fb_SET    := $(PROTOCOL_DEFAULT) FALLBACK_DEFAULT=false
 model_no_default_fb_EXPECT := lookup equals longest committed match
+model_split_step_SRC       := update_protocol
+model_split_step_SET       := $(PROTOCOL_CHUNKS) STEP_ATOMIC=false
+model_split_step_EXPECT    := lookup equals longest committed match
+model_stale_group_SRC      := update_protocol
+model_stale_group_SET      := $(PROTOCOL_AHEAD) REREAD_ON_RESUME=false
+model_stale_group_EXPECT   := lookup equals longest committed match
+model_second_long_SRC      := update_protocol
+model_second_long_SET      := $(PROTOCOL_TWO) ONE_LONG_ENTRY=false
+model_second_long_EXPECT   := every frozen entry has one merge context
+model_early_step_SRC       := update_protocol
+model_early_step_SET       := $(PROTOCOL_CHUNKS) SNAPSHOT_FIRST=false
+model_early_step_EXPECT    := a short entry waits for at most one long step
+model_open_round_SRC       := update_protocol
+model_open_round_SET       := $(PROTOCOL_CHUNKS) SNAPSHOT_ROUND=false
+model_open_round_EXPECT    := a held long entry steps after one round
+model_no_retire_round_SRC  := update_protocol
+model_no_retire_round_SET  := $(PROTOCOL_CHUNKS) ROUND_AFTER_RETIRE=false
+model_no_retire_round_EXPECT := a short entry waits for at most one long step
 model_early_commit_SRC     := pipeline
 model_early_commit_SET     := COMMIT_AFTER_POP=false
 model_early_commit_EXPECT  := chunk written while a lookup still reads it
