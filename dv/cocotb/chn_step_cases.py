@@ -687,6 +687,8 @@ async def sustained_churn(dut, commands=300, base_routes=120):
             counts["full" if record.status.code == CODE_FULL else "quota"] += 1
             env.log.info("%s refused %s in cycle %d", record.command, record.status.name, record.status_cycle)
             retry = record.command
+        if counts["sent"] % 50 == 0:
+            env.log.info("sustained churn: %d commands sent, DELTA_OCC peak %d so far", counts["sent"], watch.peak)
         while env.cycle - slot < PERIOD:
             await env.cycles(16)
     span = env.cycle - begin
