@@ -11,6 +11,7 @@ module chn_alloc_formal
     input logic       env_req_valid,
     input logic       env_req_vrf,
     input logic [1:0] env_req_class,
+    input logic [1:0] env_req_mode,
     input logic       env_free_valid,
     input logic       env_free_vrf,
     input logic [1:0] env_free_class,
@@ -67,7 +68,7 @@ module chn_alloc_formal
   assign req.vrf             = VRF_W'(env_req_vrf);
   assign req.pool            = POOL_C2;
   assign req.size_class      = CLASS_W'(env_req_class);
-  assign req.mode            = ALLOC_HOLD;
+  assign req.mode            = alloc_mode_e'(env_req_mode);
   assign free_req.vrf        = VRF_W'(env_free_vrf);
   assign free_req.pool       = POOL_C2;
   assign free_req.size_class = CLASS_W'(env_free_class);
@@ -75,11 +76,11 @@ module chn_alloc_formal
 
   chn_alloc #(
       .NUM_VRF  (2),
-      .LF1_WORDS(32),
+      .LF1_WORDS(64),
       .C2_WORDS (WORDS),
-      .LF2_WORDS(64),
-      .C3_WORDS (4),
-      .LF3_WORDS(64)
+      .LF2_WORDS(128),
+      .C3_WORDS (8),
+      .LF3_WORDS(128)
   ) dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -117,20 +118,27 @@ module chn_alloc_formal
   // Merge engine model: what it holds and what it freed when
   // ===========================================================================
 
-  logic [WORDS-1:0]            held;
-  logic [WORDS-1:0]            held_vrf;
-  logic [WORDS-1:0]            block_start;
-  logic [WORDS-1:0][      1:0] block_class;
-  logic [WORDS-1:0]            freed;
-  logic [WORDS-1:0][AGE_W-1:0] age;
-  logic                        open_valid;
-  logic                        open_vrf;
-  logic [      1:0]            open_class;
-  logic                        open_covered;
-  logic [AGE_W-1:0]            open_wait;
-  logic                        req_fire;
-  logic                        free_fire;
-  logic [WORDS-1:0]            rsp_mask;
+  logic        [WORDS-1:0]            held;
+  logic        [WORDS-1:0]            held_vrf;
+  logic        [WORDS-1:0]            block_start;
+  logic        [WORDS-1:0][      1:0] block_class;
+  logic        [WORDS-1:0]            freed;
+  logic        [WORDS-1:0][AGE_W-1:0] age;
+  logic                               open_valid;
+  logic                               open_vrf;
+  logic        [      1:0]            open_class;
+  logic                               open_covered;
+  alloc_mode_e                        open_mode;
+  logic                               lend_open;
+  logic        [      1:0]            lend_page;
+  logic                               lent_c2;
+  logic                               lent_c2_q;
+  logic        [AGE_W-1:0]            open_wait;
+  logic                               req_fire;
+
+  assign lent_c2 = lent[POOL_C2];
+  logic             free_fire;
+  logic [WORDS-1:0] rsp_mask;
 
   assign req_fire  = env_req_valid && req_ready;
   assign free_fire = env_free_valid && free_ready;
@@ -148,15 +156,20 @@ module chn_alloc_formal
 
   assign free_addr = env_free_addr;
 
-  // Settled free words, and whether some page or VRF block is made of them
+  // Settled free words, and whether the request can be served from them:
+  // own blocks in the VRF's pages but the lent one, a whole page that is not
+  // the reserve under a hold, or the reserve when it is home
   logic [WORDS-1:0] settled;
+  logic             own_covered;
+  logic [      2:0] whole_pages;
   logic             covered;
 
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
       settled[word] = !held[word] && (!freed[word] || age[word] >= AGE_W'(SETTLED));
     end
-    covered = 1'b0;
+    own_covered = 1'b0;
+    whole_pages = '0;
     for (int page = 0; page < WORDS / 4; page++) begin
       logic [3:0] words;
       logic       mine;
@@ -171,16 +184,21 @@ module chn_alloc_formal
         end
       end
       if (words == 4'hf) begin
-        covered = 1'b1;
-      end else if (mine && !foreign) begin
+        whole_pages = whole_pages + 1'b1;
+      end else if (mine && !foreign && !(lend_open && lend_page == 2'(page))) begin
         if (env_req_class == 2'd0 && words != 4'h0) begin
-          covered = 1'b1;
+          own_covered = 1'b1;
         end
         if (env_req_class == 2'd1 && (words[1:0] == 2'b11 || words[3:2] == 2'b11)) begin
-          covered = 1'b1;
+          own_covered = 1'b1;
         end
       end
     end
+    case (req.mode)
+      ALLOC_HOLD: covered = own_covered || whole_pages >= 3'd2;
+      ALLOC_RESERVE: covered = own_covered || (!lend_open && !lent_c2);
+      default: covered = own_covered;
+    endcase
   end
 
   always_ff @(posedge clk) begin
@@ -195,8 +213,19 @@ module chn_alloc_formal
       open_vrf     <= 1'b0;
       open_class   <= '0;
       open_covered <= 1'b0;
+      open_mode    <= ALLOC_OWN;
       open_wait    <= '0;
+      lend_open    <= 1'b0;
+      lend_page    <= '0;
+      lent_c2_q    <= 1'b0;
     end else begin
+      lent_c2_q <= lent_c2;
+      if (rsp_valid && rsp_lent) begin
+        lend_open <= 1'b1;
+        lend_page <= rsp_addr[3:2];
+      end else if (lent_c2_q && !lent_c2) begin
+        lend_open <= 1'b0;
+      end
       for (int word = 0; word < WORDS; word++) begin
         if (age[word] != AGE_W'(AGE_CAP)) begin
           age[word] <= age[word] + 1'b1;
@@ -221,6 +250,7 @@ module chn_alloc_formal
         open_vrf     <= env_req_vrf;
         open_class   <= env_req_class;
         open_covered <= covered;
+        open_mode    <= req.mode;
         open_wait    <= '0;
       end
       if (free_fire) begin
@@ -259,6 +289,12 @@ module chn_alloc_formal
 
   always_comb begin
     assume (env_req_class <= 2'(TOP_CLASS));
+    assume (env_req_mode <= 2'd2);
+
+    // One lent block at a time, as the merge engine borrows
+    if (env_req_valid && req.mode == ALLOC_RESERVE) begin
+      assume (!lend_open && !lent_c2 && !(open_valid && open_mode == ALLOC_RESERVE));
+    end
     if (env_free_valid) begin
       assume (block_start[free_addr] && held[free_addr]);
       assume (block_class[free_addr] == env_free_class && held_vrf[free_addr] == env_free_vrf);
@@ -277,11 +313,23 @@ module chn_alloc_formal
 
   logic rsp_owned;
   logic rsp_early;
+  logic rsp_foreign;
+  logic rsp_page_used;
 
   always_comb begin
-    rsp_mask  = block_mask(ADDR_BITS'(rsp_addr), open_class);
-    rsp_owned = |(rsp_mask & held);
-    rsp_early = 1'b0;
+    rsp_mask      = block_mask(ADDR_BITS'(rsp_addr), open_class);
+    rsp_owned     = |(rsp_mask & held);
+    rsp_early     = 1'b0;
+    rsp_foreign   = 1'b0;
+    rsp_page_used = 1'b0;
+    for (int word = 0; word < WORDS; word++) begin
+      if ((word >> TOP_CLASS) == (int'(ADDR_BITS'(rsp_addr)) >> TOP_CLASS) && held[word]) begin
+        rsp_page_used = 1'b1;
+        if (held_vrf[word] != open_vrf) begin
+          rsp_foreign = 1'b1;
+        end
+      end
+    end
     for (int word = 0; word < WORDS; word++) begin
       if (rsp_mask[word] && freed[word] && age[word] < AGE_W'(RECLAIM_DELAY)) begin
         rsp_early = 1'b1;
@@ -306,6 +354,22 @@ module chn_alloc_formal
       // Nothing reused before the reclaim delay
       if (rsp_valid) begin
         assert (!rsp_early);
+      end
+
+      // No block in a page that holds another VRF's blocks, and none in the
+      // lent reserve page while it is lent
+      if (rsp_valid) begin
+        assert (!rsp_foreign);
+        assert (!(lend_open && rsp_addr[3:2] == lend_page));
+      end
+
+      // A fresh page only under a hold, the reserve only in reserve mode and
+      // at its base, both from a page that holds nothing
+      if (rsp_valid && rsp_page) begin
+        assert (open_mode == ALLOC_HOLD && !rsp_lent && !rsp_page_used);
+      end
+      if (rsp_valid && rsp_lent) begin
+        assert (open_mode == ALLOC_RESERVE && rsp_addr[1:0] == 2'b00 && !rsp_page_used);
       end
 
       // No allocation failure while the guarantees hold
