@@ -591,11 +591,11 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
     await load(env, base)
     state = await quiesce(env)
 
-    # Each VRF four or six pages above what it owns, and VRF 1 pledging all but six free LF3 pages, so
-    # that VRF 0 meets full in LF3 before its quota there
+    # VRF 1 three pages above what it owns in every pool, so it meets quota. VRF 0 has room for a dozen
+    # holds, and VRF 1 pledges all but six free LF3 pages, so VRF 0 meets full in LF3 first.
     for vrf in (0, 1):
         for pool in range(NUM_POOLS):
-            room = 10 if (vrf, pool) == (0, LF3) else 4 + 2 * ((vrf + pool) % 2)
+            room = 12 if vrf == 0 else 3
             await set_limit(env, vrf, pool, maximum=(state.owned[vrf][pool] + room) * PAGE_WORDS[pool])
     pledge = state.owned[1][LF3] + max(0, state.free[LF3] - 6)
     await set_limit(env, 1, LF3, minimum=pledge * PAGE_WORDS[LF3])
