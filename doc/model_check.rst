@@ -21,41 +21,58 @@ the models are shown to see each fault they guard against.
 1.1 Protocol Model
 ------------------
 
-The protocol model holds one VRF on a 3-bit address space. Every prefix is
-zero in all its bits, so each route covers every longer one and all commands
-collide. The table below gives the prefixes and where the trie keeps them.
-The model's lengths stand for the level boundaries of the real trie, and the
-right-hand column gives the prefix used for the same role in the top-level
-tests of section 7.
+The protocol model holds one VRF on a 3-bit address space, and groups are
+address bits [2:1]. Each run picks three keys from the catalogue below, so
+that every pair of its keys collides. The model's lengths stand for the level
+boundaries of the real trie, and the right-hand column gives the prefix used
+for the same role in the top-level tests of section 7.
 
 .. table::
 
-   ===========  ==================================================  =============
-   Model key    Place in the trie                                   Test prefix
-   ===========  ==================================================  =============
-   /0           Default register, one DEF write per merge           0.0.0.0/0
-   /1           Level 1, a run of two groups, one commit per group  10.0.0.0/8
-   /2           Level 1, one group                                  10.1.0.0/16
-   /3           Level 2 chunk below the group of /2, with a cover   10.1.2.0/24
-   ===========  ==================================================  =============
+   =====  ========  ===================================================  ===============
+   Id     Key       Place in the trie                                    Test prefix
+   =====  ========  ===================================================  ===============
+   0      000/0     Default register, one DEF write per merge            0.0.0.0/0
+   1      000/1     Level 1, groups 0 and 1, a long entry                8.0.0.0/5
+   2      000/2     Level 1, group 0                                     8.10.0.0/16
+   3      000/3     Level 2 chunk below group 0, with a cover            8.1.5.0/24
+   4      010/3     Level 2 chunk below group 1, with a cover            15.225.5.0/24
+   5      010/2     Level 1, group 1                                     15.202.0.0/16
+   6      100/1     Level 1, groups 2 and 3, a second long entry         40.0.0.0/5
+   =====  ========  ===================================================  ===============
 
 Commands are adds (one of two next hops) and deletes of routes the CPU has.
 A delete names as its fallback the longest route that the CPU has had
-acknowledged, the default route included. A commit decision locks its target
-or reserved entry, the status transfer may come at any later step, and the
-delta write follows as a separate step. Between the decision and the write
-the merge engine can act.
+acknowledged and that covers it, the default route included. A commit
+decision locks its target or reserved entry, the status transfer may come at
+any later step, and the delta write follows as a separate step. Between the
+decision and the write the merge engine can act.
 
 Delta entries are free, reserved, pending or frozen, and carry the lock and
 shadow marks of the interface specification. The write applies the shadow
 mark and the fallback rewrites on the buffer as it stands at the write. The
 delta buffer registers a hand-off offer, and the merge engine takes the
 offered entry in a later step. The engine latches the entry's route and
-fallback at the take and then makes one commit per step: each group word of
-the run, then the cover of the chunk below, or one chunk commit, or one DEF
-write. Chunk creation below a ROUTE or EMPTY leaf and chunk removal follow
-the Chinle-LPM Microarchitecture, section 6.3. The engine retires the entry after its last
-commit.
+fallback at the take.
+
+A short entry is merged whole. It makes one commit per step: each group word
+of its run, then the cover of each chunk below it, or one chunk commit, or
+one DEF write, and retires after its last commit. Chunk creation below a
+ROUTE or EMPTY leaf and chunk removal follow the Chinle-LPM
+Microarchitecture, section 6.3.
+
+A long entry (key 1 or 6) is held in a context of its own and merged one
+group per step. A step commits the group word and then the cover of the chunk
+below it, and no entry is taken until the step ends. When groups remain, the
+end of the step starts a round. The round's snapshot holds the entries that
+are then pending, visible and short, and the hand-off offers only snapshot
+entries that can still be taken. Once none can, the round ends and the
+engine resumes the long entry at the next group, reading the group word and
+the cover from the trie. While a long entry is held no other long entry is
+offered. When the long entry retires after its last step, a round starts in
+the same way before any other entry is taken. The long entry walks its groups
+upwards, or downwards in the runs that set WALK_DOWN, because the
+specification leaves the order free.
 
 A lookup is evaluated in every state for every address. It walks the trie,
 takes the longest visible delta match and resolves by the rule of the
@@ -68,6 +85,14 @@ Any message that arrives in a state that does not expect it stops the run
 with an error. A delta write to an entry that is no longer pending or
 reserved, a take of an entry that is locked or not pending, and a retirement
 of an entry that is not frozen are all errors.
+
+The model counts, for every pending short entry that could be taken, the long
+steps that start after its last delta write, and stops with an error at the
+second. A step that starts while the entry is locked, or waits behind its
+frozen twin, is not counted, because the CPU can hold its status for any
+time. The model also counts the short entries taken since the last long step
+and stops with an error when a round takes more than the two other entries
+the buffer can hold.
 
 1.2 Pipeline Model
 ------------------
@@ -109,8 +134,14 @@ out deadlock and a merge that never retires.
    ========  ===========================================================================
    Protocol  Every lookup, in every state and at every address, equals the longest
              match over the routes committed before its acceptance.
-   Protocol  At most one visible entry per key, and at most one frozen entry.
+   Protocol  At most one visible entry per key.
+   Protocol  Every frozen entry is held by exactly one merge context, the short or
+             the long one, so a second long entry never replaces a held one.
    Protocol  No unexpected message (see section 1.1).
+   Protocol  A short entry that can be taken is passed by at most one long step
+             after its last delta write.
+   Protocol  A held long entry takes a step after at most one round of short
+             entries.
    Protocol  Once the buffer has drained, the trie holds exactly the committed routes,
              covers included, so no update is lost.
    Protocol  The buffer can always drain.
@@ -129,24 +160,41 @@ out deadlock and a merge that never retires.
 ======================
 
 Each run must finish within five minutes. The table below gives the sizes of
-the runs, which keep each of them well under that limit.
+the runs. Every protocol run has two next hops and three delta entries, which
+is the smallest buffer that holds a suspended long entry, its shadowing
+successor and one short entry.
 
 .. table::
 
-   ================  ============================================================
-   Run               Size
-   ================  ============================================================
-   protocol_default  Keys /0, /1 and /3, two next hops, three delta entries
-   protocol_levels   Keys /1, /2 and /3, two next hops, three delta entries
-   pipeline          Three chunk blocks, three leaf blocks of two words, three
-                     route values, two delta entries, RECLAIM_DELAY = 3
-   pipeline_reuse    As pipeline, with RECLAIM_DELAY = 1 and the free check off
-   ================  ============================================================
+   =================  ============================================================
+   Run                Size
+   =================  ============================================================
+   protocol_default   Keys 0, 1 and 3, the long entry merged whole
+   protocol_levels    Keys 1, 2 and 3, the long entry merged whole
+   protocol_chunks    Keys 1, 3 and 4, group steps walked upwards
+   protocol_ahead     Keys 1, 4 and 5, group steps walked upwards
+   protocol_passed    Keys 1, 4 and 5, group steps walked downwards
+   protocol_two_long  Keys 1, 4 and 6, group steps walked upwards
+   pipeline           Three chunk blocks, three leaf blocks of two words, three
+                      route values, two delta entries, RECLAIM_DELAY = 3
+   pipeline_reuse     As pipeline, with RECLAIM_DELAY = 1 and the free check off
+   =================  ============================================================
 
-The protocol model runs twice because all four keys together take well over
-five minutes. The first run covers the default route against a level-1 run
-and a chunk. The second covers a chunk cover that moves between two level-1
-routes.
+The first two runs check the commit protocol. They merge the /1 whole, as the
+first build did, because their properties do not depend on the steps and the
+steps would take them over five minutes. The four step runs take an offered
+entry in the step that offers it and make the delta write in the step of the
+status transfer, which halves their state space. The registered offer, its
+withdrawal and the late delta write are checked by the first two runs.
+
+The step runs cover the cases where requests meet a suspended long entry. A
+short add creates a chunk, and a short delete removes one, in a group that the
+long entry has passed (key 3 in protocol_chunks, key 4 in protocol_passed) and
+in one it has not reached (key 4 in protocol_chunks and protocol_ahead). A
+short level-1 entry changes a group on either side (key 5). A delete of a
+chunk route or a /2 takes the long route as its fallback, and a command on the
+long key while it is suspended shadows it. protocol_two_long adds a second
+long key.
 
 The models leave out the following, which are covered by unit and top-level
 tests instead:
@@ -165,6 +213,19 @@ tests instead:
   in-place commit writes at one stage, which the commit of R1 stands for.
 * Deletes of routes the CPU does not have.
 * The rpf2 pairing of source and destination lookups.
+* Long entries of more than two groups. Two groups give one suspension, and
+  every later suspension starts from the same kind of state.
+* A long route as the fallback of another long entry. A long delete's
+  fallback in the model is the default route or none, so it is never written
+  into a leaf. Rule 6 covers a rewritten fallback, since the command that
+  rewrote it is itself a long entry and follows the first.
+* Chunks below more than one position of a group, and a long entry over a
+  group that holds both a short level-1 route and a chunk.
+* The merge reserve, its return and the copy-back of a step, and the cycle
+  timing of a step. The pipeline model is unchanged and still checks one
+  merge of one key.
+* The round robin over VRFs within a round. The model may take the entries of
+  a snapshot in any order.
 
 4. Running the Models
 =====================
@@ -177,7 +238,8 @@ verifier reports no error within 300 seconds. A fault run passes when the
 verifier reports the expected counterexample, and fault runs use one thread
 so that the counterexample found first is always the same. The target fails
 if any run fails, and its summary is written to build/model/results.txt. It
-is not part of CI.
+is not part of CI. The variable MODEL_OUT of model/model.mk moves the run
+folder. The rumur model checker must be installed (it is a Debian package).
 
 5. Results
 ==========
@@ -275,6 +337,45 @@ and 10 confirm the plan, and the fault runs show that each is needed.
     model checks with the delta write at the end of cycle c + 1 and the
     compare in cycle 1 of each lookup.
 
+The rules below come from the runs with long entries in group steps. Rules
+12 to 16 confirm the plan for the suspension, and rule 17 is new.
+
+12. A step is never interrupted. No entry is taken from the group word
+    commit of a step to its last cover commit. A short delete taken between
+    the two can remove the chunk below the group, so that its parent leaf
+    takes the cover that the step has not yet rewritten. The step's cover
+    write then reaches no leaf, and the old long route stays in the trie after
+    the long entry retires.
+13. A resumed long entry reads the group word and the chunk covers of its
+    next group again. A copy taken at the end of the previous step misses a
+    chunk that a short add created during the round, and writing the rebuilt
+    copy back drops the pointer to it.
+14. While a long entry is held, no other long entry is offered. A second take
+    would replace the held entry's context, and the first entry would stay
+    frozen and visible for good.
+15. The long entry resumes only when no entry of the round's snapshot can be
+    taken. A step taken earlier makes a short entry of the snapshot wait for
+    two steps or more.
+16. A round offers only the entries of its snapshot. Entries that become
+    pending during the round wait for the next one, so the long entry takes a
+    step after at most NUM_ENTRIES - 1 short entries. A round open to new
+    entries lets a steady stream of short commands hold the long entry for
+    ever.
+17. The retirement of a long entry starts a round like the end of any other
+    step, and the entries of that snapshot are taken before any long entry.
+    Without it a short entry committed during the last round of one long
+    entry waits for that entry's last step and then for the first step of the
+    next long entry, for example the successor of a shadowed long entry.
+
+The rules fix three points for the specification. The round ends as soon as
+no snapshot entry can be taken, so a snapshot entry that is locked by a new
+decision at that moment waits for the next round. The wait of a short entry
+counts from its last commit, because the CPU can hold the status of a
+decision on it for any time. A short entry committed just after a round
+start waits for the rest of that round and then one whole step, so the
+retire bound of a /16 to /24 entry must allow one whole long step, not only
+the rest of one.
+
 7. Top-Level Tests
 ==================
 
@@ -364,4 +465,71 @@ reproduces.
    MC-6    early_commit
    MC-7    early_free, short_reclaim
    MC-8    early_retire
+   PC-1    split_step
+   PC-2    stale_group
+   PC-3    second_long
+   PC-4    early_step
+   PC-5    open_round
+   PC-6    no_retire_round, and the shadow and fallback cases of the step runs
    ======  ============================================
+
+The suspension tests below are in the test_lpm4_protocol module. Each one
+first places a /24 below two /16 positions (1 and 33) of several groups of
+its long route, so that every step of the long entry has chunk covers to
+rewrite, and adds the long route. Every port looks up, every cycle, an
+address in each /24, one under each chunk's cover, one in a plain leaf, one
+in a chunk that the test creates and one in a /16 that it adds, in every
+listed group. Every lookup is checked against the reference model, and each
+test ends as in MC-1 to MC-8. A long modify of VRF 0 is seen as held while
+POOL_USAGE of VRF 0 and LF1 shows a charge, because no other entry of VRF 0
+is charged in these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - PC-1
+     - Over 8.0.0.0/5 nh 1 with /24 routes in groups 0, 1, 2, 15, 16, 29,
+       30 and 31, modify the /5 (c) and, while it is merged, delete the /24
+       below position 1 of each of these groups in turn, 60 to 400 cycles
+       apart, walking up and then down in the second round.
+     - Lookups in each group return the /5 with the new next hop from c + 1
+       on, or the /24 until its delete commits. After draining the same holds.
+   * - PC-2
+     - Over 8.0.0.0/5, modify the /5 (c), then within a few hundred cycles
+       toggle, at both ends of the range (groups 0, 1, 30 and 31), a /24 below
+       position 50 (a new chunk), the /24 below position 33 (chunk removal
+       with the /5 as fallback) and a /16 at position 10. Four rounds.
+     - Every lookup equals the reference. After draining, each group holds
+       the committed routes, in particular the new chunks and the /5 in the
+       removed ones.
+   * - PC-3
+     - Add 40.0.0.0/5 in VRF 0 and 8.0.0.0/6 in VRF 1 beside 8.0.0.0/5. Modify
+       8.0.0.0/5 (c1), then after 300 to 1,500 cycles modify the other two long
+       routes (c2, c3) and toggle /24 routes in groups 0 and 31.
+     - Lookups of each long route return its new next hop from its commit on,
+       and all three retire.
+   * - PC-4
+     - Over 0.0.0.0/2 with /24 routes in groups 0, 1, 128, 254 and 255, measure
+       the merge time T of a modify of the /2 alone. Modify it again (c) and
+       add a VRF 1 /24 at c + 4,000, c + 10,000 and so on while the /24 can
+       still retire before c + T.
+     - Each VRF 1 /24 leaves the delta buffer (DELTA_OCC back to 1 with the /2
+       still charged) within 16,000 cycles of its commit.
+   * - PC-5
+     - Over 8.0.0.0/7 (8 groups), measure the merge time T of a modify of the
+       /7 alone and the merge time S of a VRF 1 /24. Modify the /7 again (c)
+       and keep two VRF 1 /24 commands pending until the /7 retires or until
+       c + 2B, where B = T + 8 x 3 x S.
+     - The /7 retires by c + B.
+   * - PC-6
+     - Over 8.0.0.0/5, modify the /5 (c1) and after 500 to 3,000 cycles modify
+       it again (c2), so that the first entry is shadowed and its successor
+       is a long entry. Then delete the /24 routes below position 1 of groups
+       31 and 0 (fallback the /5), and toggle VRF 1 /24 routes every 800
+       cycles until DELTA_OCC reads 0. Three rounds.
+     - Lookups in the /5 return the first next hop in [c1 + 1, c2] and the
+       second from c2 + 1 on, and every lookup equals the reference.

@@ -16,13 +16,15 @@ MODEL_LIMIT  := 300
 MODEL_RUNS := protocol_default protocol_levels protocol_chunks protocol_ahead protocol_passed \
               protocol_two_long pipeline pipeline_reuse
 
-# Protocol runs pick three keys of the catalogue in update_protocol.m
+# Protocol runs pick three keys of the catalogue in update_protocol.m. The step
+# runs take offers and write the delta buffer at once, which the commit runs check.
+STEP_RUN := OFFER_STAGE=false TRANSFER_STAGE=false
 PROTOCOL_DEFAULT := KEY_A=0 KEY_B=1 KEY_C=3 LONG_STEPS=false
 PROTOCOL_LEVELS  := KEY_A=1 KEY_B=2 KEY_C=3 LONG_STEPS=false
-PROTOCOL_CHUNKS  := KEY_A=1 KEY_B=3 KEY_C=4
-PROTOCOL_AHEAD   := KEY_A=1 KEY_B=4 KEY_C=5
-PROTOCOL_PASSED  := KEY_A=1 KEY_B=4 KEY_C=5 WALK_DOWN=true
-PROTOCOL_TWO     := KEY_A=1 KEY_B=4 KEY_C=6
+PROTOCOL_CHUNKS  := KEY_A=1 KEY_B=3 KEY_C=4 $(STEP_RUN)
+PROTOCOL_AHEAD   := KEY_A=1 KEY_B=4 KEY_C=5 $(STEP_RUN)
+PROTOCOL_PASSED  := KEY_A=1 KEY_B=4 KEY_C=5 WALK_DOWN=true $(STEP_RUN)
+PROTOCOL_TWO     := KEY_A=1 KEY_B=4 KEY_C=6 $(STEP_RUN)
 
 model_protocol_default_SRC  := update_protocol
 model_protocol_default_SET  := $(PROTOCOL_DEFAULT)

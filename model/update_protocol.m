@@ -42,6 +42,10 @@ const
   SNAPSHOT_ROUND     : true;
   ROUND_AFTER_RETIRE : true;
 
+  -- Registered hand-off offer and status transfer ahead of the delta write
+  OFFER_STAGE        : true;
+  TRANSFER_STAGE     : true;
+
   -- Long entries in group steps, walked up or down, or merged whole
   LONG_STEPS         : true;
   WALK_DOWN          : false;
@@ -552,6 +556,8 @@ function eligible(e : entry_id_t) : boolean;
 begin
   if !offerable(e) then
     return false;
+  elsif long.running & !STEP_ATOMIC then
+    return short_entry(e);
   elsif long.held then
     if !short_entry(e) & ONE_LONG_ENTRY then
       return false;
@@ -785,23 +791,7 @@ ruleset k : key_t; del : boolean; nh : nh_t; target : entry_id_t do
   end;
 endruleset;
 
-rule "status transfer"
-  decision.waiting & !pending.valid
-==>
-begin
-  pending.valid     := true;
-  pending.target    := decision.target;
-  pending.overwrite := decision.overwrite;
-  pending.command   := decision.command;
-  decision.waiting  := false;
-  undefine decision.target;
-  undefine decision.overwrite;
-  undefine decision.command;
-end;
-
-rule "delta write"
-  pending.valid
-==>
+procedure write_delta();
 var t : entry_id_t;
 var c : command_t;
 begin
@@ -850,6 +840,30 @@ begin
   settle_round();
 end;
 
+rule "status transfer"
+  decision.waiting & !pending.valid
+==>
+begin
+  pending.valid     := true;
+  pending.target    := decision.target;
+  pending.overwrite := decision.overwrite;
+  pending.command   := decision.command;
+  decision.waiting  := false;
+  undefine decision.target;
+  undefine decision.overwrite;
+  undefine decision.command;
+  if !TRANSFER_STAGE then
+    write_delta();
+  endif;
+end;
+
+rule "delta write"
+  pending.valid
+==>
+begin
+  write_delta();
+end;
+
 -- =============================================================================
 -- Hand-off
 -- =============================================================================
@@ -860,19 +874,7 @@ begin
   return !whole.busy & (!long.running | (!STEP_ATOMIC & long.phase = CHUNK_COVER));
 end;
 
-ruleset e : entry_id_t do
-  rule "offer"
-    engine_free() & !offer.valid & eligible(e)
-  ==>
-  begin
-    offer.valid := true;
-    offer.entry := e;
-  end;
-endruleset;
-
-rule "take"
-  engine_free() & offer.valid
-==>
+procedure take_offer();
 var e : entry_id_t;
 var r : command_t;
 begin
@@ -920,6 +922,26 @@ begin
   endif;
   settle_round();
 end;
+
+rule "take"
+  engine_free() & offer.valid
+==>
+begin
+  take_offer();
+end;
+
+ruleset e : entry_id_t do
+  rule "offer"
+    engine_free() & !offer.valid & eligible(e)
+  ==>
+  begin
+    offer.valid := true;
+    offer.entry := e;
+    if !OFFER_STAGE then
+      take_offer();
+    endif;
+  end;
+endruleset;
 
 -- =============================================================================
 -- Merge engine: short entries whole

@@ -24,6 +24,7 @@ LF1 = 0
 
 GROUP_SHIFT     = 22
 SLASH5          = 0x08000000
+SLASH7          = 0x08000000
 SLASH2          = 0x00000000
 SECOND_SLASH5   = 0x28000000
 VRF1_SLASH6     = 0x08000000
@@ -115,6 +116,8 @@ async def long_alone(env, vrf, length, prefix, nh):
     await wait_merged(env, limit=LONG_WAIT)
     took = env.cycle - record.status_cycle
     env.log.info("%s merged alone in %d cycles", record.command, took)
+    if await long_held(env, vrf):
+        raise TestFailure(f"{record.command}: LF1 charge of VRF {vrf} still set after DELTA_OCC read 0")
     return took
 
 
@@ -254,7 +257,7 @@ async def short_retire(env, record, limit=UPDATE_LIMIT * 2):
     raise TestFailure(f"{record.command}: still pending {limit} cycles after its commit")
 
 
-async def early_step(dut, spacing=20000):
+async def early_step(dut, spacing=6000):
     env, generator, windows = await start(dut, "early_step")
     groups = (0, 1, 128, 254, 255)
     await long_over_chunks(env, 0, SLASH2, 2, groups)
@@ -293,36 +296,48 @@ async def early_step(dut, spacing=20000):
 # -----------------------------------------------------------------------------
 
 
-async def open_round(dut, depth=3, stretch=4):
+async def open_round(dut, depth=2):
     env, generator, windows = await start(dut, "open_round")
-    groups = (0, 1, 16, 31)
-    await long_over_chunks(env, 0, SLASH5, 5, groups)
+    groups = (0, 1, 6, 7)
+    steps = 1 << (10 - 7)
+    await long_over_chunks(env, 0, SLASH7, 7, groups)
     stream = [0x0A090000 | index << 8 for index in range(8)]
-    lookups_over(env, generator, 0, SLASH5, groups, extra=[(1, prefix | 1) for prefix in stream])
+    lookups_over(env, generator, 0, SLASH7, groups, extra=[(1, prefix | 1) for prefix in stream])
     await env.cycles(50)
-    alone = await long_alone(env, 0, 5, SLASH5, 2)
+    alone = await long_alone(env, 0, 7, SLASH7, 2)
+    short = 0
+    for _ in range(2):
+        record = await toggle(env, 1, 24, stream[0], 50)
+        await wait_merged(env)
+        short = max(short, env.cycle - record.status_cycle)
 
-    # VRF 1 keeps short entries pending the whole time, so every round has work
-    record = await env.send(modify(0, 5, SLASH5, 1), expect=OK_ONLY)
+    # Each round holds at most depth short entries and the one in flight, then the long entry steps
+    bound = alone + steps * (depth + 1) * short
+    record = await env.send(modify(0, 7, SLASH7, 1), expect=OK_ONLY)
     c = record.status_cycle
-    end = c + stretch * alone + 20000
+    end = c + 2 * bound
     retired = None
     sent = 0
     while env.cycle < end and retired is None:
         if await occupancy(env) <= depth:
-            prefix = stream[sent % len(stream)]
-            await toggle(env, 1, 24, prefix, 50 + sent % 7)
+            await toggle(env, 1, 24, stream[sent % len(stream)], 50 + sent % 7)
             sent += 1
         if not await long_held(env):
             retired = env.cycle
-    env.log.info("open round: %d short commands, long merge alone %d cycles, with them %s", sent, alone,
+    env.log.info("open round: %d short commands, long merge alone %d cycles, short merge %d cycles, bound %d, "
+                 "with the short commands %s", sent, alone, short, bound,
                  "not done" if retired is None else f"{retired - c} cycles")
     if retired is None:
-        env.error(f"the long modify was still held {end - c} cycles after its commit, with short entries always "
-                  f"pending ({sent} sent), and took {alone} cycles alone")
+        while await long_held(env):
+            await env.cycles(POLL)
+        env.error(f"the long modify was still held {end - c} cycles after its commit with short entries always "
+                  f"pending ({sent} sent), over twice the bound of {bound}, and retired {env.cycle - end} cycles "
+                  f"after the short commands stopped")
+    elif retired - c > bound:
+        env.error(f"the long modify retired {retired - c} cycles after its commit, over the bound of {bound}")
     await wait_merged(env, limit=LONG_WAIT)
     await env.cycles(100)
-    windows.expect("open round", 0, group_addresses(SLASH5, 16)[3], c + 1, env.cycle, route(1, 5))
+    windows.expect("open round", 0, group_addresses(SLASH7, 6)[3], c + 1, env.cycle, route(1, 7))
     await finish(env, windows)
 
 
