@@ -11,7 +11,9 @@ module chn_alloc_pool_formal
     input logic [1:0] env_class,
     input logic [1:0] env_mode,
     input logic       env_free,
-    input logic [3:0] env_free_addr
+    input logic [3:0] env_free_addr,
+    input logic       env_credit,
+    input logic       env_credit_vrf
 );
 
   localparam int unsigned WORDS = 16;
@@ -44,6 +46,8 @@ module chn_alloc_pool_formal
   logic                           lent;
   logic                           settled;
   logic        [        1:0]      hold_take;
+  logic        [        1:0]      hold_give;
+  logic                           credit;
   logic        [        1:0][2:0] owned_pages;
   logic        [        2:0]      free_pages;
   logic        [WORDS_W-1:0]      live_words;
@@ -64,29 +68,33 @@ module chn_alloc_pool_formal
       .NUM_VRF       (2),
       .RESERVED_PAGES(0)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_done  (init_done),
-      .idle       (idle),
-      .can_alloc  (can_alloc),
-      .alloc_start(alloc_start),
-      .alloc_vrf  (env_vrf),
-      .alloc_class({1'b0, env_class}),
-      .alloc_mode (mode),
-      .free_start (free_start),
-      .free_vrf   (held_vrf[env_free_addr]),
-      .free_class ({1'b0, block_class[env_free_addr]}),
-      .free_addr  (env_free_addr),
-      .rsp_valid  (rsp_valid),
-      .rsp_addr   (rsp_addr),
-      .rsp_page   (rsp_page),
-      .rsp_lent   (rsp_lent),
-      .lent       (lent),
-      .settled    (settled),
-      .hold_take  (hold_take),
-      .owned_pages(owned_pages),
-      .free_pages (free_pages),
-      .live_words (live_words)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .idle        (idle),
+      .can_alloc   (can_alloc),
+      .alloc_start (alloc_start),
+      .alloc_vrf   (env_vrf),
+      .alloc_class ({1'b0, env_class}),
+      .alloc_mode  (mode),
+      .free_start  (free_start),
+      .free_vrf    (held_vrf[env_free_addr]),
+      .free_class  ({1'b0, block_class[env_free_addr]}),
+      .free_addr   (env_free_addr),
+      .rsp_valid   (rsp_valid),
+      .rsp_addr    (rsp_addr),
+      .rsp_page    (rsp_page),
+      .rsp_lent    (rsp_lent),
+      .lent        (lent),
+      .settled     (settled),
+      .credit_valid(env_credit),
+      .credit_vrf  (env_credit_vrf),
+      .credit      (credit),
+      .hold_take   (hold_take),
+      .hold_give   (hold_give),
+      .owned_pages (owned_pages),
+      .free_pages  (free_pages),
+      .live_words  (live_words)
   );
 
   // ===========================================================================

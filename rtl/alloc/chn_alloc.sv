@@ -40,6 +40,9 @@ module chn_alloc
     output logic                         alloc_merge_rsp_lent,
     output logic       [  NUM_POOLS-1:0] alloc_merge_lent,
     output logic                         alloc_merge_quiet,
+    input  logic       [  NUM_POOLS-1:0] merge_alloc_credit_valid,
+    input  logic       [      VRF_W-1:0] merge_alloc_credit_vrf,
+    output logic       [  NUM_POOLS-1:0] alloc_merge_credit,
     input  logic                         merge_alloc_free_valid,
     output logic                         alloc_merge_free_ready,
     input  free_req_t                    merge_alloc_free,
@@ -169,12 +172,16 @@ module chn_alloc
   // Pools
   // ===========================================================================
 
-  logic        [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_pages;
-  logic        [  NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words;
-  logic        [NUM_POOLS-1:0][  PAGES_W-1:0]              free_pages;
-  logic        [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_take;
-  pool_words_t                                             free_words;
-  pool_words_t                                             live_words;
+  logic [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_pages;
+  logic [  NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] owned_words;
+  logic [NUM_POOLS-1:0][  PAGES_W-1:0]              free_pages;
+  logic [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_take;
+  logic [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_give;
+  logic                                             credit_in_range;
+
+  assign credit_in_range = int'(merge_alloc_credit_vrf) < NUM_VRF;
+  pool_words_t free_words;
+  pool_words_t live_words;
 
   for (genvar pool = 0; pool < NUM_POOLS; pool++) begin : g_pool
     localparam int unsigned WORDS = POOL_WORDS[pool];
@@ -197,29 +204,33 @@ module chn_alloc
         .NUM_VRF       (NUM_VRF),
         .RESERVED_PAGES(POOL_RESERVED[pool])
     ) u_pool (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .init_done  (pool_init_done[pool]),
-        .idle       (pool_idle[pool]),
-        .can_alloc  (pool_can_alloc[pool]),
-        .alloc_start(pool_alloc_start[pool]),
-        .alloc_vrf  (alloc_req_q.vrf[VRF_IDX_W-1:0]),
-        .alloc_class(alloc_req_q.size_class),
-        .alloc_mode (alloc_req_q.mode),
-        .free_start (pool_free_start[pool]),
-        .free_vrf   (reclaim_head.vrf[VRF_IDX_W-1:0]),
-        .free_class (reclaim_head.size_class),
-        .free_addr  (BLOCK_ADDR_W'(reclaim_head.addr)),
-        .rsp_valid  (pool_rsp_valid[pool]),
-        .rsp_addr   (rsp_addr),
-        .rsp_page   (pool_rsp_page[pool]),
-        .rsp_lent   (pool_rsp_lent[pool]),
-        .lent       (alloc_merge_lent[pool]),
-        .settled    (pool_settled[pool]),
-        .hold_take  (hold_take[pool]),
-        .owned_pages(pool_owned),
-        .free_pages (pages_free),
-        .live_words (live_words[pool])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .init_done   (pool_init_done[pool]),
+        .idle        (pool_idle[pool]),
+        .can_alloc   (pool_can_alloc[pool]),
+        .alloc_start (pool_alloc_start[pool]),
+        .alloc_vrf   (alloc_req_q.vrf[VRF_IDX_W-1:0]),
+        .alloc_class (alloc_req_q.size_class),
+        .alloc_mode  (alloc_req_q.mode),
+        .free_start  (pool_free_start[pool]),
+        .free_vrf    (reclaim_head.vrf[VRF_IDX_W-1:0]),
+        .free_class  (reclaim_head.size_class),
+        .free_addr   (BLOCK_ADDR_W'(reclaim_head.addr)),
+        .rsp_valid   (pool_rsp_valid[pool]),
+        .rsp_addr    (rsp_addr),
+        .rsp_page    (pool_rsp_page[pool]),
+        .rsp_lent    (pool_rsp_lent[pool]),
+        .lent        (alloc_merge_lent[pool]),
+        .settled     (pool_settled[pool]),
+        .hold_take   (hold_take[pool]),
+        .hold_give   (hold_give[pool]),
+        .credit_valid(merge_alloc_credit_valid[pool] && credit_in_range),
+        .credit_vrf  (merge_alloc_credit_vrf[VRF_IDX_W-1:0]),
+        .credit      (alloc_merge_credit[pool]),
+        .owned_pages (pool_owned),
+        .free_pages  (pages_free),
+        .live_words  (live_words[pool])
     );
 
     assign pool_rsp_addr[pool] = POOL_ADDR_W'(rsp_addr);
@@ -258,6 +269,7 @@ module chn_alloc
       .owned_pages    (owned_pages),
       .free_pages     (free_pages),
       .hold_take      (hold_take),
+      .hold_give      (hold_give),
       .held_words     (held_words),
       .pool_held_words(pool_held_words)
   );

@@ -31,6 +31,7 @@ module chn_alloc_charge
     input logic [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_pages,
     input logic [NUM_POOLS-1:0][  PAGES_W-1:0]              free_pages,
     input logic [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_take,
+    input logic [NUM_POOLS-1:0][  NUM_VRF-1:0]              hold_give,
 
     // Held pages, in words
     output logic        [NUM_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] held_words,
@@ -464,13 +465,13 @@ module chn_alloc_charge
         for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
           held_q[vrf][pool] <= held_q[vrf][pool]
                                + {{(PAGES_W - DELTA_W) {delta[vrf][pool][DELTA_W-1]}}, delta[vrf][pool]}
-                               - PAGES_W'(hold_take[pool][vrf]);
+                               - PAGES_W'(hold_take[pool][vrf]) + PAGES_W'(hold_give[pool][vrf]);
         end
       end
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
         pool_held_q[pool] <= pool_held_q[pool]
                              + {{(PAGES_W - DELTA_W) {update_difference_q[pool][DELTA_W-1]}}, update_difference_q[pool]}
-                             - PAGES_W'(|hold_take[pool]);
+                             - PAGES_W'(|hold_take[pool]) + PAGES_W'(|hold_give[pool]);
       end
     end
   end

@@ -29,6 +29,11 @@ module chn_alloc_pool
     input  logic        [     CLASS_W-1:0] free_class,
     input  logic        [BLOCK_ADDR_W-1:0] free_addr,
 
+    // Hold refill by a whole page of this VRF coming back
+    input  logic                 credit_valid,
+    input  logic [VRF_IDX_W-1:0] credit_vrf,
+    output logic                 credit,
+
     // Allocation result
     output logic                    rsp_valid,
     output logic [BLOCK_ADDR_W-1:0] rsp_addr,
@@ -41,6 +46,7 @@ module chn_alloc_pool
 
     // Accounting
     output logic [     NUM_VRF-1:0]                   hold_take,
+    output logic [     NUM_VRF-1:0]                   hold_give,
     output logic [     NUM_VRF-1:0][PAGE_COUNT_W-1:0] owned_pages,
     output logic [PAGE_COUNT_W-1:0]                   free_pages,
     output logic [     WORDS_W-1:0]                   live_words
@@ -493,6 +499,7 @@ module chn_alloc_pool
   // with them.
   logic               page_taken_q;
   logic               page_returned_q;
+  logic               page_credit_q;
   logic               reserve_lent_q;
   logic               reserve_back_q;
   logic [NUM_VRF-1:0] page_vrf_q;
@@ -502,12 +509,14 @@ module chn_alloc_pool
     if (!rst_n) begin
       page_taken_q    <= 1'b0;
       page_returned_q <= 1'b0;
+      page_credit_q   <= 1'b0;
       reserve_lent_q  <= 1'b0;
       reserve_back_q  <= 1'b0;
       page_vrf_q      <= '0;
     end else begin
       page_taken_q <= (state_q == ST_POP_DATA) && (cur_class_q == CLASS_W'(TOP_CLASS));
       page_returned_q <= (state_q == ST_FREE_PAGE) && !swap_reserve;
+      page_credit_q <= (state_q == ST_FREE_PAGE) && !swap_reserve && credit_valid && (op_vrf_q == credit_vrf);
       reserve_lent_q <= idle && alloc_start && alloc_lend;
       reserve_back_q  <= (idle && !alloc_start && free_start && free_in_lent)
                          || ((state_q == ST_FREE_PAGE) && swap_reserve);
@@ -584,6 +593,8 @@ module chn_alloc_pool
   assign lent        = lent_q;
   assign settled     = idle && !page_taken_q && !page_returned_q && !reserve_lent_q && !reserve_back_q;
   assign hold_take   = page_taken_q ? page_vrf_q : '0;
+  assign hold_give   = page_credit_q ? page_vrf_q : '0;
+  assign credit      = page_credit_q;
   assign owned_pages = owned_q;
   assign free_pages  = free_pages_q;
   assign live_words  = live_q;

@@ -59,6 +59,9 @@ module chn_merge
     output logic                          merge_alloc_release_valid,
     output logic        [      VRF_W-1:0] merge_alloc_release_vrf,
     output pool_pages_t                   merge_alloc_release_pages,
+    output logic        [  NUM_POOLS-1:0] merge_alloc_credit_valid,
+    output logic        [      VRF_W-1:0] merge_alloc_credit_vrf,
+    input  logic        [  NUM_POOLS-1:0] alloc_merge_credit,
 
     output logic merge_regs_done
 );
@@ -171,6 +174,9 @@ module chn_merge
       .merge_alloc_release_valid(merge_alloc_release_valid),
       .merge_alloc_release_vrf  (merge_alloc_release_vrf),
       .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .alloc_merge_credit       (alloc_merge_credit),
       .seq_reloc_start          (seq_reloc_start),
       .seq_reloc_rec            (seq_reloc_rec),
       .reloc_seq_done           (reloc_seq_done),

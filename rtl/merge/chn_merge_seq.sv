@@ -47,6 +47,9 @@ module chn_merge_seq
     output logic                          merge_alloc_release_valid,
     output logic        [      VRF_W-1:0] merge_alloc_release_vrf,
     output pool_pages_t                   merge_alloc_release_pages,
+    output logic        [  NUM_POOLS-1:0] merge_alloc_credit_valid,
+    output logic        [      VRF_W-1:0] merge_alloc_credit_vrf,
+    input  logic        [  NUM_POOLS-1:0] alloc_merge_credit,
 
     // Reserve return
     output logic                       seq_reloc_start,
@@ -433,9 +436,10 @@ module chn_merge_seq
 
   // A step ends once its covers have drained and every reserve page is home again
   assign take_long = (delta_merge_route.len != '0) && (delta_merge_route.len < LEN_W'(10));
-  assign resume    = (state_q == ST_IDLE) && init_done && long_held_q && !delta_merge_valid && delta_merge_round_done;
+  assign resume = (state_q == ST_IDLE) && init_done && long_held_q && !delta_merge_valid && delta_merge_round_done;
   assign step_more = (target_q == LEVEL_1) && (group_q != group_last_q);
-  assign step_end  = (state_q == ST_DONE) && ramq_seq_idle && !step_lent && (alloc_merge_lent == '0);
+  assign step_end  = (state_q == ST_DONE) && ramq_seq_idle && !step_lent && (alloc_merge_lent == '0) &&
+                     alloc_merge_quiet;
 
   always_comb begin
     step_lent = 1'b0;
@@ -463,10 +467,58 @@ module chn_merge_seq
     end
   end
 
+  // ===========================================================================
+  // Hold refill and release
+  // ===========================================================================
+
+  // A page of the VRF that comes back whole during a merge refills the hold it
+  // came out of, up to the entry's first hold. Without the refill a long add
+  // that keeps replacing page-sized segments would use up its hold while its
+  // usage stays flat, and then borrow a reserve page that no copy-back can
+  // return. Every step ends only once the allocator is quiet, so all of its
+  // page returns land while it is still the target.
+  pool_pages_t                 hold_cap;
+  pool_pages_t                 long_cap;
+  pool_pages_t                 long_room;
+  pool_pages_t                 long_moved;
+  logic                        credit_run;
+  logic                        credit_long;
+  logic                        transfer;
+  logic        [NUM_POOLS-1:0] run_credit;
+  logic        [NUM_POOLS-1:0] long_credit;
+
+  assign hold_cap = hold_pages(entry_q.len);
+  assign long_cap = hold_pages(long_entry_q.len);
+  assign credit_run = (state_q != ST_IDLE) && entry_charged_q;
+  assign credit_long = (state_q != ST_IDLE) && !entry_charged_q && !entry_long_q && long_held_q && long_charged_q &&
+      (long_entry_q.vrf == entry_q.vrf);
+
+  // The unused hold of a short add goes to the held long add of its VRF
+  assign transfer = merge_delta_retire && entry_charged_q && !entry_long_q && long_held_q && long_charged_q &&
+      (long_entry_q.vrf == entry_q.vrf);
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      merge_alloc_credit_valid[pool] = credit_run ? (hold_left_q[pool] < hold_cap[pool]) :
+                                       credit_long && (long_hold_q[pool] < long_cap[pool]);
+      run_credit[pool] = credit_run && alloc_merge_credit[pool];
+      long_credit[pool] = credit_long && alloc_merge_credit[pool];
+      long_room[pool] = (long_hold_q[pool] < long_cap[pool]) ? long_cap[pool] - long_hold_q[pool] : '0;
+      long_moved[pool] = !transfer ? '0 : (hold_left_q[pool] < long_room[pool]) ? hold_left_q[pool] : long_room[pool];
+    end
+  end
+
+  assign merge_alloc_credit_vrf = entry_q.vrf;
+
   // Hold left unused goes back at retirement
   assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
   assign merge_alloc_release_vrf = entry_q.vrf;
-  assign merge_alloc_release_pages = hold_left_q;
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      merge_alloc_release_pages[pool] = hold_left_q[pool] - long_moved[pool];
+    end
+  end
 
   assign merge_alloc_req_valid = state_q == ST_ALLOC;
   assign alloc_done             = alloc_merge_rsp_valid &&
@@ -544,6 +596,11 @@ module chn_merge_seq
       free_count_q     <= '0;
       free_drain_q     <= '0;
     end else begin
+      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+        hold_left_q[pool] <= hold_left_q[pool] + HOLD_W'(run_credit[pool]);
+        long_hold_q[pool] <= long_hold_q[pool] + HOLD_W'(long_credit[pool]) + long_moved[pool];
+      end
+
       case (state_q)
 
         // Take
@@ -762,7 +819,8 @@ module chn_merge_seq
           end
           if (alloc_done) begin
             if (alloc_merge_rsp_page) begin
-              hold_left_q[merge_alloc_req.pool] <= hold_left_q[merge_alloc_req.pool] - 1'b1;
+              hold_left_q[merge_alloc_req.pool] <= hold_left_q[merge_alloc_req.pool] - 1'b1 +
+                                                   HOLD_W'(run_credit[merge_alloc_req.pool]);
             end
 
             // Lent block and its referrer, as far as known now

@@ -131,6 +131,9 @@ module chn_lpm_core
   logic                                                       merge_alloc_release_valid;
   logic         [      VRF_W-1:0]                             merge_alloc_release_vrf;
   pool_pages_t                                                merge_alloc_release_pages;
+  logic         [  NUM_POOLS-1:0]                             merge_alloc_credit_valid;
+  logic         [      VRF_W-1:0]                             merge_alloc_credit_vrf;
+  logic         [  NUM_POOLS-1:0]                             alloc_merge_credit;
   logic                                                       alloc_merge_rsp_page;
   logic                                                       alloc_merge_rsp_lent;
   logic         [  NUM_POOLS-1:0]                             alloc_merge_lent;
@@ -411,6 +414,9 @@ module chn_lpm_core
       .merge_alloc_release_valid(merge_alloc_release_valid),
       .merge_alloc_release_vrf  (merge_alloc_release_vrf),
       .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .alloc_merge_credit       (alloc_merge_credit),
       .merge_regs_done          (merge_regs_done)
   );
 
@@ -444,6 +450,9 @@ module chn_lpm_core
       .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
       .alloc_merge_lent         (alloc_merge_lent),
       .alloc_merge_quiet        (alloc_merge_quiet),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .alloc_merge_credit       (alloc_merge_credit),
       .merge_alloc_free_valid   (merge_alloc_free_valid),
       .alloc_merge_free_ready   (alloc_merge_free_ready),
       .merge_alloc_free         (merge_alloc_free),

@@ -60,6 +60,9 @@ module tb;
   logic                       merge_alloc_release_valid;
   logic [VRF_W-1:0]           merge_alloc_release_vrf;
   pool_pages_t                merge_alloc_release_pages;
+  logic [NUM_POOLS-1:0]       merge_alloc_credit_valid;
+  logic [VRF_W-1:0]           merge_alloc_credit_vrf;
+  logic [NUM_POOLS-1:0]       alloc_merge_credit;
   logic                       merge_regs_done;
   logic                       init_done;
   logic                       alloc_init;
@@ -106,6 +109,9 @@ module tb;
     .merge_alloc_release_valid (merge_alloc_release_valid),
     .merge_alloc_release_vrf   (merge_alloc_release_vrf),
     .merge_alloc_release_pages (merge_alloc_release_pages),
+    .merge_alloc_credit_valid  (merge_alloc_credit_valid),
+    .merge_alloc_credit_vrf    (merge_alloc_credit_vrf),
+    .alloc_merge_credit        (alloc_merge_credit),
     .merge_regs_done        (merge_regs_done)
   );
 

@@ -27,7 +27,9 @@
   // Hold pages of each entry taken, less the fresh pages answered under it
   typedef int pool_count_t [NUM_POOLS];
   pool_count_t hold_expect [int unsigned];
+  pool_count_t hold_first [int unsigned];
   bit          hold_charged [int unsigned];
+  int unsigned hold_vrf [int unsigned];
   int          release_count;
 
   function automatic int pool_of_ram(input int ram);
@@ -94,8 +96,25 @@
     end
     if (rst_n && merge_delta_take) begin
       hold_charged[delta_merge_idx] = delta_merge_charged;
+      hold_vrf[delta_merge_idx] = delta_merge_route.vrf;
       for (int pool = 0; pool < NUM_POOLS; pool++) begin
         hold_expect[delta_merge_idx][pool] = delta_merge_charged ? int'(hold_pages(delta_merge_route.len)[pool]) : 0;
+        hold_first[delta_merge_idx][pool]  = hold_expect[delta_merge_idx][pool];
+      end
+    end
+
+    // A page that comes back whole refills the hold of the running entry, or
+    // of the held long entry of the same VRF, up to its first size
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      if (rst_n && alloc_merge_credit[pool]) begin
+        automatic int unsigned owner = u_dut.u_seq.entry_charged_q ? u_dut.u_seq.entry_idx_q : u_dut.u_seq.long_idx_q;
+        if (!merge_alloc_credit_valid[pool]) begin
+          fail($sformatf("pool %0d refills a hold that did not ask for it", pool));
+        end else if (hold_expect[owner][pool] >= hold_first[owner][pool]) begin
+          fail($sformatf("pool %0d refills a full hold", pool));
+        end else begin
+          hold_expect[owner][pool]++;
+        end
       end
     end
     if (rst_n && merge_delta_retire) begin
@@ -107,8 +126,20 @@
       fail("hold release without a retirement");
     end
     if (rst_n && merge_alloc_release_valid) begin
+      automatic int unsigned long_idx = u_dut.u_seq.long_idx_q;
+      automatic bit          pass_on = u_dut.u_seq.long_held_q && !u_dut.u_seq.entry_long_q &&
+                                       hold_charged.exists(long_idx) && hold_charged[long_idx] &&
+                                       (hold_vrf[long_idx] == hold_vrf[merge_delta_retire_idx]);
       release_count++;
       for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        // The unused hold of a short add passes to the held long add of its VRF
+        if (pass_on) begin
+          automatic int room  = hold_first[long_idx][pool] - hold_expect[long_idx][pool];
+          automatic int moved = (hold_expect[merge_delta_retire_idx][pool] < room) ?
+                                hold_expect[merge_delta_retire_idx][pool] : room;
+          hold_expect[long_idx][pool] += moved;
+          hold_expect[merge_delta_retire_idx][pool] -= moved;
+        end
         if (int'(merge_alloc_release_pages[pool]) != hold_expect[merge_delta_retire_idx][pool]) begin
           fail($sformatf("pool %0d releases %0d hold pages, expected %0d", pool, merge_alloc_release_pages[pool],
                          hold_expect[merge_delta_retire_idx][pool]));
@@ -184,6 +215,9 @@
     .alloc_merge_rsp_lent      (alloc_merge_rsp_lent),
     .alloc_merge_lent          (alloc_merge_lent),
     .alloc_merge_quiet         (alloc_merge_quiet),
+    .merge_alloc_credit_valid  (merge_alloc_credit_valid),
+    .merge_alloc_credit_vrf    (merge_alloc_credit_vrf),
+    .alloc_merge_credit        (alloc_merge_credit),
     .merge_alloc_free_valid    (merge_alloc_free_valid && alloc_merge_free_ready),
     .alloc_merge_free_ready    (free_ready_raw),
     .merge_alloc_free          (merge_alloc_free),
@@ -220,6 +254,7 @@
   assign alloc_init              = 1'b1;
   assign alloc_merge_rsp_lent    = 1'b0;
   assign alloc_merge_lent        = '0;
+  assign alloc_merge_credit      = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
