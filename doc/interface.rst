@@ -494,9 +494,12 @@ with h[k] added for v. The command is
 
 The one page in the full rule is the pool's merge reserve. While the merge
 engine works on an entry, every fresh page that it takes for the entry comes
-out of that entry's hold, so owned plus held pages never grow through a merge,
-and the part of the hold that the merge did not use is released when the entry
-retires. A merge step of a delete, or of an entry whose hold in a pool is used
+out of that entry's hold, so owned plus held pages never grow through a merge.
+A page of the VRF that comes back whole while the entry is merged returns to
+the entry's hold, up to the hold's first size. An add that retires while an
+add of length 1 to 9 of its VRF is being merged passes its unused hold on to
+that add, up to the same limit. The rest of the hold is released when the
+entry retires. A merge step of a delete, or of an entry whose hold in a pool is used
 up, borrows the reserve page when its copy does not fit in the VRF's own
 pages, and gives it back before the step ends. The reserve page counts as free
 while it is not lent, so POOL_FREE is one page lower during such a step.
