@@ -334,8 +334,8 @@ module chn_alloc_chk
   end
 
   // Owned pages move by one page a cycle and held pages by at most one hold
-  // up or one release and one taken page down, so a count that wraps below
-  // zero shows as a jump
+  // and one refilled page up or one release and one taken page down, so a
+  // count that wraps below zero shows as a jump
   logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] live_last;
   logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] charged_last;
   logic                                           owned_wrapped;
@@ -360,7 +360,8 @@ module chn_alloc_chk
         if (owned_step != 0 && owned_step != page_words && owned_step != -page_words) begin
           owned_wrapped = 1'b1;
         end
-        if (held_step > longint'(MAX_HOLD) * page_words || held_step < -(longint'(MAX_RELEASE) + 1) * page_words) begin
+        if (held_step > (longint'(MAX_HOLD) + 1) * page_words
+            || held_step < -(longint'(MAX_RELEASE) + 1) * page_words) begin
           held_wrapped = 1'b1;
         end
       end
