@@ -126,10 +126,12 @@ module tb;
   int                  passed = 0;
   int                  failed = 0;
 
-  // A broken build can answer every cycle, so the run stops at the error limit
+  // A broken build can answer every cycle, so the run stops at the error limit. The message is
+  // displayed rather than raised, because the compiled model stops at its first $error and the
+  // pool fill would then go unreported.
   function automatic void fail(input string message);
     failed++;
-    $error("capacity: %s", message);
+    $display("capacity: error: %s", message);
     if (failed >= error_limit) begin
       $fdisplay(results, "stopped %0d", failed);
       $fclose(results);
