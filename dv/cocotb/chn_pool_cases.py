@@ -580,6 +580,17 @@ async def lower_maximum(dut, commands=120):
 # -----------------------------------------------------------------------------
 
 
+async def near(env, state):
+    """VRF 1 three pages above what it owns in every pool, so it meets quota. VRF 0 has room for a
+    dozen holds, and VRF 1 pledges all but three free LF3 pages, so VRF 0 meets full in LF3 first."""
+    for vrf in (0, 1):
+        for pool in range(NUM_POOLS):
+            room = 12 if vrf == 0 else 3
+            await set_limit(env, vrf, pool, maximum=(state.owned[vrf][pool] + room) * PAGE_WORDS[pool])
+    pledge = state.owned[1][LF3] + max(0, state.free[LF3] - 3)
+    await set_limit(env, 1, LF3, minimum=pledge * PAGE_WORDS[LF3])
+
+
 async def near_limits(dut, commands=900, window=6, checkpoint=150):
     env, generator = await start(dut, "near_limits")
     churner = Churn("churn", vrfs=(0, 1), add=0.6, modify=0.15)
@@ -591,14 +602,7 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
     await load(env, base)
     state = await quiesce(env)
 
-    # VRF 1 three pages above what it owns in every pool, so it meets quota. VRF 0 has room for a dozen
-    # holds, and VRF 1 pledges all but six free LF3 pages, so VRF 0 meets full in LF3 first.
-    for vrf in (0, 1):
-        for pool in range(NUM_POOLS):
-            room = 12 if vrf == 0 else 3
-            await set_limit(env, vrf, pool, maximum=(state.owned[vrf][pool] + room) * PAGE_WORDS[pool])
-    pledge = state.owned[1][LF3] + max(0, state.free[LF3] - 6)
-    await set_limit(env, 1, LF3, minimum=pledge * PAGE_WORDS[LF3])
+    await near(env, state)
 
     def source():
         vrf = generator.randrange(2)
@@ -631,10 +635,14 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
                 checked += 1
             for vrf in (0, 1):
                 await check_maximum(env, vrf, what=f"checkpoint {index}")
+            await near(env, await quiesce(env))
             env.set_status_backpressure(0.8)
     await env.drain_commands()
+    by_vrf = {vrf: {CODE_OK: 0, CODE_QUOTA: 0, CODE_FULL: 0} for vrf in (0, 1)}
     for record in sets:
         counts[record.status.code] += 1
+        by_vrf[record.command.vrf][record.status.code] += 1
+    env.log.info("near limits: ok, quota and full of each VRF %s", by_vrf)
     env.set_status_backpressure(1.0)
     await quiesce(env)
     occupancy = await env.read(reg.DELTA_OCC) & 0x1FF
