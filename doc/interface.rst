@@ -712,7 +712,8 @@ VRFs and ports are unmapped.
      - POOL_FREE[k]
      - RO
      - pool size (LF1 less 16)
-     - [16:0] words of pool k in pages that no VRF owns
+     - [16:0] words of pool k in free pages, counting the merge reserve page
+       while it is not lent
    * - 0x0580 + 4k
      - POOL_LIVE[k]
      - RO
