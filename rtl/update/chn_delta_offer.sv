@@ -42,8 +42,10 @@ module chn_delta_offer
   end
 
   always_comb begin
+    // An entry taken in the round leaves the snapshot, and its slot may come back
+    // holding a long entry before the round ends
     if (round_open_q) begin
-      entry_allowed = entry_eligible & round_snapshot_q;
+      entry_allowed = entry_eligible & round_snapshot_q & entry_short;
     end else if (merge_delta_long_held) begin
       entry_allowed = entry_eligible & entry_short;
     end else begin
@@ -73,6 +75,8 @@ module chn_delta_offer
       round_snapshot_q <= '0;
     end else if (merge_delta_round_start) begin
       round_snapshot_q <= entry_eligible & entry_short;
+    end else if (merge_delta_take) begin
+      round_snapshot_q[delta_merge_idx] <= 1'b0;
     end
   end
 
