@@ -769,6 +769,37 @@ named in the README.
    * - Capacity of the full build
      - 64K prefixes of an enterprise mix in the default pools
 
+An entry of length 1 to 9 is merged one level-1 group at a time (section 6),
+so a /16 to /24 entry never waits for a whole long merge. At full lookup load
+and MERGE_SHARE 8, the time from the commit of an entry of length 0 or 10 to 32
+to its retirement is at most
+
+   T = S + ΣM + M\ :sub:`own`
+
+where S is one step of an entry of length 1 to 9 that is being merged, the sum
+runs over the entries taken between the commit and the entry's own take, and M
+is the merge time of an entry, with the figures below. A step or merge that
+borrows a reserve page adds its return.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - S, one step of an entry of length 1 to 9
+     - at most 1,300
+   * - M, an entry of length 10 to 32 (a /17 over 128 chunk covers)
+     - at most 1,756
+   * - Return of a borrowed reserve page, added to S or M
+     - at most 2,700
+
+At the sustained rate of one command every 4,000 cycles the engine keeps up,
+so at most the rest of one step and one earlier entry are ahead, and
+T ≤ 1,300 + 1,756 + 1,756 = 4,812 cycles, or 12,912 cycles when every term
+returns a reserve page. Both are within the 16,000-cycle figure. A burst of
+commands in many VRFs at once queues, and the formula gives its bound (for
+example 15 /17s over 128 chunk covers ahead give 29,396 cycles).
+
 10. Errors
 ==========
 
