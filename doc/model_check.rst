@@ -245,43 +245,77 @@ folder. The rumur model checker must be installed (it is a Debian package).
 ==========
 
 The table below gives the results of the normal runs as measured by
-``make model`` on the 8-thread build machine. The whole target, fault runs
-included, took 5 minutes 36 seconds. Times grow with the load on the machine.
+``make model`` on the 8-thread build machine while other simulations kept it
+loaded about 2.5 times over. The whole target, fault runs included, took 23
+minutes. Times grow with the load on the machine, and on an idle machine the
+target took 5 minutes 36 seconds before the step runs were added.
 
 .. table::
 
-   ================  ===========  ========  ========
-   Run               States       Time (s)  Result
-   ================  ===========  ========  ========
-   protocol_default  284,220      48        pass
-   protocol_levels   400,003      58        pass
-   pipeline          2,835,951    123       pass
-   pipeline_reuse    368,178      14        pass
-   ================  ===========  ========  ========
+   =================  ===========  ========  ========
+   Run                States       Time (s)  Result
+   =================  ===========  ========  ========
+   protocol_default   297,045      101       pass
+   protocol_levels    410,524      142       pass
+   protocol_chunks    477,105      117       pass
+   protocol_ahead     433,036      94        pass
+   protocol_passed    581,374      153       pass
+   protocol_two_long  320,922      68        pass
+   pipeline           2,835,951    155       pass
+   pipeline_reuse     368,178      16        pass
+   =================  ===========  ========  ========
 
 The fault runs below each remove one rule and report the counterexample
 named. Sections 6 and 7 give the rule and the test that each one became.
 
 .. table::
 
-   ==============  ====================  =========================================================
-   Fault run       Rule removed          Counterexample reported
-   ==============  ====================  =========================================================
-   no_lock         Rule 1, lock          Commit overwrites an entry that is no longer pending
-   no_withdraw     Rule 2, withdrawal    Take of an entry that is locked or not pending
-   early_search    Rule 3, search        Two visible entries with one key
-   frozen_fb       Rule 4, rewrite       Lookup differs from the longest committed match
-   no_default_fb   Rule 5, fallback      Lookup differs from the longest committed match
-   early_commit    Rule 7, commit order  Chunk written while a lookup still reads it
-   early_free      Rule 8, free          Chunk freed while a lookup still reads it
-   short_reclaim   Rule 9, reclaim       Leaf block freed while a lookup still reads it
-   early_retire    Rule 10, retire       Trie result differs from the route committed at
-                                         acceptance
-   ==============  ====================  =========================================================
+   ===============  ========================  =========================================================
+   Fault run        Rule removed              Counterexample reported
+   ===============  ========================  =========================================================
+   no_lock          Rule 1, lock              Commit overwrites an entry that is no longer pending
+   no_withdraw      Rule 2, withdrawal        Take of an entry that is locked or not pending
+   early_search     Rule 3, search            Two visible entries with one key
+   frozen_fb        Rule 4, rewrite           Lookup differs from the longest committed match
+   no_default_fb    Rule 5, fallback          Lookup differs from the longest committed match
+   early_commit     Rule 7, commit order      Chunk written while a lookup still reads it
+   early_free       Rule 8, free              Chunk freed while a lookup still reads it
+   short_reclaim    Rule 9, reclaim           Leaf block freed while a lookup still reads it
+   early_retire     Rule 10, retire           Trie result differs from the route committed at
+                                              acceptance
+   split_step       Rule 12, whole step       Lookup differs from the longest committed match
+   stale_group      Rule 13, re-read          Lookup differs from the longest committed match
+   second_long      Rule 14, one long         Frozen entry without a merge context
+   early_step       Rule 15, snapshot first   A short entry passed by a second long step
+   open_round       Rule 16, closed round     A third short entry taken between two long steps
+   no_retire_round  Rule 17, last round       A short entry passed by a second long step
+   ===============  ========================  =========================================================
+
+The fault runs of rules 1 to 5 use the keys of protocol_default, split_step,
+early_step, open_round and no_retire_round those of protocol_chunks,
+stale_group those of protocol_ahead and second_long those of
+protocol_two_long. The counterexamples of the new runs are short:
+
+* split_step: /3 is merged whole and creates its chunk below an empty group
+  0, and its delete is committed. The /1 step commits group 0 (still a
+  pointer), the delete is taken before the cover and removes the chunk, and
+  the cover write is lost. After the /1 retires, addresses in group 0 miss.
+* stale_group: after the /1 step on group 0, 010/3 is merged and creates a
+  chunk below group 1. The /1 resumes from its copy of group 1 and writes a
+  ROUTE leaf over the pointer, so address 2 returns the /1.
+* second_long: 100/1 is in the snapshot after the first step of 000/1 and is
+  taken, which replaces the held context.
+* early_step: /3 is pending when the /1 is taken and is in the first round's
+  snapshot, but the /1 resumes first.
+* open_round: in the first round /3 is merged, then its delete and a new add
+  are committed and taken in the same round.
+* no_retire_round: /3 is committed after the round start of the /1, a delete
+  of the /1 commits as its shadowing successor, and after the last step of
+  the /1 the successor is taken before /3.
 
 With every rule in place both models pass. The plan as written holds where
-it states a rule. Rules 2, 3 and 5 cover points the plan left open, where a
-natural implementation fails.
+it states a rule. Rules 2, 3, 5 and 17 cover points the plan left open, where
+a natural implementation fails.
 
 6. Rules the Models Forced
 ==========================

@@ -1032,13 +1032,14 @@ begin
       long.phase := CHUNK_COVER;
     endif;
   else
+    -- A cover write to a chunk removed since the group word reaches no leaf
     if long.stale then
       c := long.copy_cover;
-    else
-      c := trie.chunk[g].cover_route;
+      apply_cover(c, r);
+      trie.chunk[g].cover_route := c;
+    elsif trie.group[g].kind = PTR then
+      apply_cover(trie.chunk[g].cover_route, r);
     endif;
-    apply_cover(c, r);
-    trie.chunk[g].cover_route := c;
     long.phase := GROUP_WORD;
   endif;
 
