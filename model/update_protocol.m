@@ -991,16 +991,19 @@ begin
   endswitch;
 end;
 
-rule "retire"
-  whole.busy & whole.done
-==>
-var e : entry_id_t;
+procedure retire_entry(e : entry_id_t);
 begin
-  e := whole.entry;
   if delta[e].state != FROZEN | delta[e].locked then
     error "retire of an entry that is not frozen";
   endif;
   free_entry(e);
+end;
+
+rule "retire"
+  whole.busy & whole.done
+==>
+begin
+  retire_entry(whole.entry);
   clear_whole();
   settle_round();
 end;
@@ -1080,13 +1083,8 @@ end;
 rule "retire long"
   long.running & long.phase = STEP_DONE & (STEP_ATOMIC | !whole.busy)
 ==>
-var e : entry_id_t;
 begin
-  e := long.entry;
-  if delta[e].state != FROZEN | delta[e].locked then
-    error "retire of an entry that is not frozen";
-  endif;
-  free_entry(e);
+  retire_entry(long.entry);
   clear_long();
   if ROUND_AFTER_RETIRE then
     start_round();
