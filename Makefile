@@ -204,6 +204,9 @@ $(BUILD)/synth/%/summary.txt: FORCE
 # Layout of the reduced lpm4
 # -----------------------------------------------------------------------------
 
+# The netlist of one synthesis run goes to the router and to the netlist
+# simulations side by side. The layout figures are checked apart from the
+# routing, so the equivalence check still runs when a figure is missed.
 PNR_BUILD   := lpm4
 PNR_TOP     ?= $(call top_of,$(PNR_BUILD))
 PNR_DIR     := $(abspath $(BUILD)/pnr)
@@ -213,20 +216,80 @@ PNR_FLOW    := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/flow \
 PNR_FILES   ?= rtl/$(PNR_BUILD).f
 PNR_PARAMS  ?= $(REDUCED_PARAMS)
 ROUTED      := $(PNR_DIR)/flow/results/asap7/chn_lpm/base/6_final.v
+PNR_STEPS   := $(addprefix $(PNR_DIR)/,figures.ok equivalence.ok gate.ok)
+
+.PHONY: pnr-steps gate
 
 pnr:
 	@rm -rf $(PNR_DIR)
+	@$(MAKE) --no-print-directory -k -j2 pnr-steps
+	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL, netlist runs clean"
+
+pnr-steps: $(PNR_STEPS)
+
+$(PNR_DIR)/synth.ok:
 	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/check/in
-	$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),$(PNR_DIR)/check/in/stages) \
-	  > $(PNR_DIR)/synth/synth.log 2>&1
-	$(call layout_flow,$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP),finish) > $(PNR_DIR)/flow.log 2>&1
-	$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow
-	$(call synth_reference,$(PNR_TOP),$(PNR_DIR)/check/in/ref.v,$(PNR_FILES),$(PNR_PARAMS),$(MACRO_LIBS)) \
-	  > $(PNR_DIR)/check/ref.log 2>&1
-	cp $(ROUTED) $(PNR_DIR)/check/in/routed.v
+	@echo "pnr: synthesis of $(PNR_TOP)"
+	@$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),$(PNR_DIR)/check/in/stages) \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis fails"; exit 1; }
+	@touch $@
+
+$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
+	@echo "pnr: floorplan to routing"
+	@$(call layout_flow,$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP),finish) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the layout flow fails"; exit 1; }
+	@touch $@
+
+$(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
+	@$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow | tee $(PNR_DIR)/figures.txt
+	@touch $@
+
+$(PNR_DIR)/equivalence.ok: $(PNR_DIR)/layout.ok
+	@echo "pnr: routed netlist against the RTL"
+	@$(call synth_reference,$(PNR_TOP),$(PNR_DIR)/check/in/ref.v,$(PNR_FILES),$(PNR_PARAMS),$(MACRO_LIBS)) \
+	  > $(PNR_DIR)/check/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/ref.log; echo "pnr: no reference"; exit 1; }
+	@cp $(ROUTED) $(PNR_DIR)/check/in/routed.v
 	@$(call equivalence_job,$(PNR_DIR)/check/job.yaml,$(PNR_TOP),in/ref.v,in/routed.v,$(SLOW_LIBS),in/stages)
-	$(call equivalence_run,$(PNR_DIR)/check) > $(PNR_DIR)/check/equivalence.log 2>&1
-	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL"
+	@$(call equivalence_run,$(PNR_DIR)/check) > $(PNR_DIR)/check/equivalence.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/check/equivalence.log; echo "pnr: routed netlist not proven equal"; exit 1; }
+	@touch $@
+
+$(PNR_DIR)/gate.ok: $(PNR_DIR)/synth.ok
+	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(PNR_NETLIST) GATE_DIR=$(PNR_DIR)/gate
+	@touch $@
+
+# -----------------------------------------------------------------------------
+# Netlist simulations of the reduced lpm4
+# -----------------------------------------------------------------------------
+
+# One top-level test on the synthesized netlist, and a reset from unknown
+# state. An unknown value on a control output, or on data while its valid is
+# high, fails both runs.
+GATE_NETLIST ?= $(PNR_NETLIST)
+GATE_DIR     ?= $(PNR_DIR)/gate
+GATE_TEST    := test_init_registers
+GATE_LISTS   := dv/gate/gate.f
+GATE_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
+                $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+include tools/gate.mk
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(COCOTB_VPI)" || { echo "gate: cocotb is not installed"; exit 1; }
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)/reset_x $(GATE_DIR)/$(GATE_TEST)
+	@echo "gate: reset from unknown state"
+	@$(call gate_sim,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS) dv/gate/reset_x.f,tb) \
+	  > $(GATE_DIR)/reset_x/sim.log 2>&1 || { tail -20 $(GATE_DIR)/reset_x/sim.log; echo "gate: reset run fails"; exit 1; }
+	@grep -E '^[1-9][0-9]* cycles checked, 0 failed' $(GATE_DIR)/reset_x/sim.log \
+	  || { echo "gate: reset run did not finish"; exit 1; }
+	@echo "gate: $(GATE_TEST)"
+	@$(call gate_cocotb,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS),$(GATE_TEST),$(GATE_DIR)/$(GATE_TEST)/results.xml) \
+	  > $(GATE_DIR)/$(GATE_TEST)/sim.log 2>&1; echo $$? > $(GATE_DIR)/$(GATE_TEST)/sim.rc
+	@$(PYTHON) dv/cocotb/merge_results.py --build lpm4_netlist --out $(GATE_DIR)/results.xml \
+	  $(GATE_TEST)=$(GATE_DIR)/$(GATE_TEST)/results.xml | tee $(GATE_DIR)/summary.txt
+	@! grep -q '^FAIL' $(GATE_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Capacity of the full build, outside CI

@@ -9,12 +9,19 @@
 # -----------------------------------------------------------------------------
 
 set clock_period      1667
-set clock_uncertainty 50
+set setup_uncertainty 50
+set hold_uncertainty  10
 set clock_transition  20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty $clock_uncertainty [get_clocks clk]
-set_clock_transition  $clock_transition  [get_clocks clk]
+set_clock_transition $clock_transition [get_clocks clk]
+
+# Hold compares an edge with itself, so cycle-to-cycle jitter drops out of it,
+# and after the clock tree the propagated clock gives the skew. The hold
+# figure is kept for on-chip variation alone, to avoid padding every flop that
+# feeds the next one directly.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks clk]
 
 # -----------------------------------------------------------------------------
 # Port budget

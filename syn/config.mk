@@ -50,3 +50,7 @@ export PLACE_DENSITY     = 0.55
 # was repaired to zero after global routing, so repair keeps a margin.
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 30
+
+# Pin swapping rebuilds cones of logic that the equivalence check of the
+# routed netlist then has to find again, so it is left out.
+export SKIP_PIN_SWAP      = 1

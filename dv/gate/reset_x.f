@@ -1,0 +1,1 @@
+dv/gate/tb_reset_x.sv
