@@ -83,9 +83,11 @@ synth_reference = $(SYNTHESIS) ref --top $(1) -o $(2) --findings $(2).found \
 # -----------------------------------------------------------------------------
 
 # The stock flow runs the router in place of OpenROAD and takes the netlist of
-# synth_run, so the flow's own synthesis step only copies it.
+# synth_run, so the flow's own synthesis step only copies it. The flow's rules
+# run one at a time and stop at the first error (-j1 -S), whatever the calling
+# make was given, because its results are not declared for parallel runs.
 # $(1) flow variables, $(2) flow target
-layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+layout_flow = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
               OPENROAD_EXE=$(shell command -v $(ROUTER)) $(1) $(2)
 
 # -----------------------------------------------------------------------------
