@@ -582,9 +582,10 @@ below.
      - total claim per pool, full in the pools that the hold grows
 
 The status is given 8 cycles after the request is taken, and one request is
-in the pipeline at a time. Held pages are read in stage 1, while owned and
-free pages are read together in stage 3, so a page taken under a hold in
-between is counted twice and the answer is only more careful. A grant adds
+in the pipeline at a time. Held, owned and free pages are all read in stage 1,
+because a page taken under a hold or refilled into one moves between owned and
+held at a single clock edge, and only a snapshot of all three from one cycle
+is exact. A grant adds
 the hold to the requester's held pages 2 cycles after its status, in time for
 the next request.
 

@@ -125,17 +125,24 @@ module chn_alloc_charge
     end
   end
 
-  pool_claims_t [  NUM_VRF-1:0] min_pages_s2;
-  pool_claims_t [  NUM_VRF-1:0] held_after_s2;
-  pool_claims_t                 requester_held_s2;
-  pool_words_t                  max_s2;
-  logic                         absent_s2;
-  logic         [    VRF_W-1:0] vrf_s2;
-  logic         [VRF_IDX_W-1:0] vrf_index_s2;
-  pool_pages_t                  hold_s2;
+  pool_claims_t [  NUM_VRF-1:0]                             min_pages_s2;
+  pool_claims_t [  NUM_VRF-1:0]                             held_after_s2;
+  pool_claims_t                                             requester_held_s2;
+  pool_words_t                                              max_s2;
+  logic                                                     absent_s2;
+  logic         [    VRF_W-1:0]                             vrf_s2;
+  logic         [VRF_IDX_W-1:0]                             vrf_index_s2;
+  pool_pages_t                                              hold_s2;
+  logic         [  NUM_VRF-1:0][NUM_POOLS-1:0][PAGES_W-1:0] owned_s2;
+  logic         [NUM_POOLS-1:0][  PAGES_W-1:0]              free_s2;
 
+  // Owned, free and held pages are read in one cycle. A page taken under a
+  // hold or refilled into one moves between owned and held at a single edge,
+  // so only a snapshot of all three from one cycle is exact.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
+      owned_s2          <= owned_pages;
+      free_s2           <= free_pages;
       min_pages_s2      <= min_pages;
       held_after_s2     <= held_after;
       requester_held_s2 <= held_after[vrf_index_s1];
@@ -151,9 +158,6 @@ module chn_alloc_charge
   // Stage 3: unmet minimums, pages of the requester, free pages
   // ===========================================================================
 
-  // Owned and free pages are read in one cycle, which gives a consistent
-  // snapshot. Holds were read a cycle earlier, so a page taken in between
-  // counts twice and the answer is only more careful.
   pool_claims_t [NUM_VRF-1:0] unmet_pages;
   pool_usage_t                usage;
 
@@ -161,12 +165,12 @@ module chn_alloc_charge
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
       for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
         logic [CLAIM_W-1:0] owned;
-        owned = CLAIM_W'(owned_pages[vrf][pool]);
+        owned = CLAIM_W'(owned_s2[vrf][pool]);
         unmet_pages[vrf][pool] = (min_pages_s2[vrf][pool] > owned) ? min_pages_s2[vrf][pool] - owned : '0;
       end
     end
     for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-      usage[pool] = QUOTA_W'(owned_pages[vrf_index_s2][pool]) + QUOTA_W'(requester_held_s2[pool]);
+      usage[pool] = QUOTA_W'(owned_s2[vrf_index_s2][pool]) + QUOTA_W'(requester_held_s2[pool]);
     end
   end
 
@@ -184,7 +188,7 @@ module chn_alloc_charge
       unmet_pages_s3 <= unmet_pages;
       held_after_s3  <= held_after_s2;
       usage_s3       <= usage;
-      free_s3        <= free_pages;
+      free_s3        <= free_s2;
       max_s3         <= max_s2;
       absent_s3      <= absent_s2;
       vrf_s3         <= vrf_s2;
