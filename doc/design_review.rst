@@ -100,8 +100,10 @@ issues in the README.
        its live buddy, no top-class block remained, and the next larger
        delete stalled for a reclaim that never came.
      - critical
-     - open
-     - not yet covered
+     - The reserve is a whole page per pool, lent to one step at a time and
+       returned before the step ends (RV-2).
+     - ``test_pool_reserve_lf1`` and ``test_pool_reserve_lf3`` (lpm4),
+       allocator and copy-back unit testbenches
    * - SR-2
      - An add shorter than /10 was charged one segment's growth, but its merge
        gives each of up to 512 groups its own segment.
@@ -129,8 +131,9 @@ issues in the README.
        32,768 cycles at one token in eight, and a /24 of another VRF waits
        behind it.
      - major
-     - open
-     - ``test_short_prefix_latency`` (lpm4), which fails and is a known issue
+     - Long entries are merged one group per step, with the pending short
+       entries merged whole between steps (RV-1).
+     - ``test_short_prefix_latency`` and ``test_long_over_chunks`` (lpm4)
    * - SR-6
      - The next-hop-to-port table was never initialized, so a random valid
        entry could pass strict RPF.
@@ -139,11 +142,73 @@ issues in the README.
        ready.
      - ``test_rpf_table_init`` (rpf2)
 
+1.1 Review of the revision
+--------------------------
+
+The plan was revised after the first build to merge long level-1 entries in
+group steps, to count usage in owned pages with page holds for pending adds,
+and to lend the merge reserve to one step at a time. One reviewer who had only
+the requirements and the revised plan worked cases through it. The findings
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RV-1
+     - With one short entry between two long steps, a /17 last in a round of
+       16 VRFs waited 15 long steps and 15 short merges, over 16,000 cycles,
+       while a /1 was merged.
+     - high
+     - After each step every short entry then pending is merged whole before
+       the next step. The bound is stated as a formula in the entries ahead
+       (interface specification, section 9).
+     - ``test_long_with_vrf_burst`` and ``test_sustained_churn`` (both
+       builds), merge engine unit testbench (step and retirement bounds)
+   * - RV-2
+     - A delete in a dense chunk took the reserve page, its old block freed a
+       whole page to the shared list, no block of that class was left in the
+       VRF's pages, and the next dense delete hung.
+     - high
+     - When the replaced blocks leave a whole page, that page becomes the
+       reserve and the VRF keeps the lent one. Otherwise the node is copied
+       back into the VRF's own pages.
+     - ``test_pool_reserve_lf1`` and ``test_pool_reserve_lf3`` (lpm4),
+       allocator and copy-back unit testbenches
+   * - RV-3
+     - A long delete borrowed the LF1 reserve, was suspended, and a short
+       delete of another VRF found the reserve holding live data.
+     - medium
+     - The return of the reserve is part of the step that borrowed it, and no
+       other step or entry is taken until it is back.
+     - ``test_pool_long_delete`` (lpm4), merge engine checker
+   * - RV-4
+     - A VRF filled LF2 pages with one-word segments, deleted most of them and
+       grew chunks into fresh pages, owning twice its maximum while its usage
+       in words read exactly the maximum.
+     - medium
+     - Usage is owned pages. Quota compares owned plus held pages plus the new
+       hold with the maximum, and a merge takes fresh pages only from its
+       entry's hold.
+     - ``test_pool_fragment`` (lpm4), allocator unit testbench
+   * - RV-5
+     - A checker asserting usage within the maximum in every cycle fired when
+       software lowered a maximum below usage.
+     - low
+     - The checker asserts that no grant takes owned plus held pages above
+       the maximum in effect.
+     - ``test_pool_lower_maximum`` (lpm4), allocator unit testbench
+
 2. Design Changes After Review
 ==============================
 
-Two choices made during design differ from the reviewed plan. They are listed
-below with the cases they were checked against.
+Three choices made during design differ from the reviewed plan. They are
+listed below with the cases they were checked against.
 
 .. list-table::
    :header-rows: 1
@@ -163,3 +228,11 @@ below with the cases they were checked against.
        compare after the destination has been resolved, and L is one constant
        for every build.
      - every top-level test checks each result at exactly 26 cycles
+   * - A page of the VRF that comes back whole while an entry is merged
+       refills that entry's hold, up to its first size, and a short add that
+       retires beside a long add of its VRF passes its unused hold on to it.
+     - Without it a long add that replaced page-sized segments, or whose free
+       space short adds of its VRF used, ran out of hold with its usage flat,
+       borrowed the reserve for a grown node and could not return it.
+     - merge engine unit testbench with the real allocator (a /3 with short
+       adds in its range), allocator unit testbench
