@@ -16,7 +16,7 @@ bind chn_merge chn_merge_chk u_merge_chk (
     .merge_delta_long_held  (merge_delta_long_held),
     .merge_regs_done        (merge_regs_done),
     .seq_busy               (seq_busy),
-    .seq_resume             (u_seq.resume),
+    .step_resume            (step_seq_ctl.resume),
     .ramq_idle              (ramq_idle),
     .reloc_busy             (reloc_busy),
     .merge_fe_want          (merge_fe_want),

@@ -23,7 +23,7 @@ module chn_merge_chk
     input logic                   merge_delta_long_held,
     input logic                   merge_regs_done,
     input logic                   seq_busy,
-    input logic                   seq_resume,
+    input logic                   step_resume,
     input logic                   ramq_idle,
     input logic                   reloc_busy,
 
@@ -92,7 +92,7 @@ module chn_merge_chk
           held_q     <= 1'b1;
           held_idx_q <= delta_merge_idx;
         end
-      end else if (seq_resume) begin
+      end else if (step_resume) begin
         step_open_q <= 1'b1;
         step_idx_q  <= held_idx_q;
       end else if (merge_delta_retire || merge_delta_round_start) begin
@@ -162,7 +162,7 @@ module chn_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_long_held == held_q);
 
   a_resume_held :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_resume |-> held_q && !step_open_q && !merge_delta_take);
+  assert property (@(posedge clk) disable iff (!rst_n) step_resume |-> held_q && !step_open_q && !merge_delta_take);
 
   a_round_after_long_step :
   assert property (@(posedge clk) disable iff (!rst_n)

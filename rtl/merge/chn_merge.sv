@@ -5,6 +5,7 @@
 module chn_merge
   import chn_pkg::*;
   import chn_merge_pkg::*;
+  import chn_merge_seq_pkg::*;
 #(
     // Pool sizes are fixed by the allocator, the engine only carries addresses
     // verilator lint_off UNUSEDPARAM
@@ -117,11 +118,11 @@ module chn_merge
   logic                                                   cover_seq_room;
 
   logic                                                   seq_alloc_req_valid;
-  alloc_req_t                                             seq_alloc_req;
+  alloc_req_t                                             step_alloc_req;
   logic                                                   seq_alloc_free_valid;
   free_req_t                                              seq_alloc_free;
   logic                                                   seq_reloc_start;
-  reloc_rec_t    [      NUM_POOLS-1:0]                    seq_reloc_rec;
+  reloc_rec_t    [      NUM_POOLS-1:0]                    step_reloc_rec;
   logic                                                   reloc_seq_done;
   logic          [       NUM_RAMS-1:0]                    reloc_ramq_push_valid;
   ram_req_t      [       NUM_RAMS-1:0]                    reloc_ramq_push_req;
@@ -132,13 +133,16 @@ module chn_merge
   free_req_t                                              reloc_alloc_free;
   logic                                                   reloc_busy;
   logic          [       NUM_RAMS-1:0]                    step_ramq_push_valid;
+  seq_event_t                                             seq_step_event;
+  node_ref_t                                              seq_step_node;
+  step_ctl_t                                              step_seq_ctl;
   ram_req_t      [       NUM_RAMS-1:0]                    step_ramq_push_req;
 
   // ===========================================================================
-  // Sequencer, builder and cover engine
+  // Step bookkeeping, sequencer, builder and cover engine
   // ===========================================================================
 
-  chn_merge_seq u_seq (
+  chn_merge_step u_step (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .init_done                (init_done),
@@ -152,57 +156,72 @@ module chn_merge
       .merge_delta_round_start  (merge_delta_round_start),
       .merge_delta_long_held    (merge_delta_long_held),
       .delta_merge_round_done   (delta_merge_round_done),
-      .seq_ramq_push_valid      (seq_ramq_push_valid),
-      .seq_ramq_push_req        (seq_ramq_push_req),
-      .ramq_seq_count           (ramq_count),
-      .ram_merge_rsp            (ram_merge_rsp),
-      .ramq_seq_barrier         (ramq_barrier),
+      .merge_regs_done          (merge_regs_done),
+      .seq_step_event           (seq_step_event),
+      .seq_step_node            (seq_step_node),
+      .step_seq_ctl             (step_seq_ctl),
       .ramq_seq_idle            (ramq_idle),
-      .seq_commit_push          (seq_commit_push),
-      .merge_alloc_req_valid    (seq_alloc_req_valid),
-      .alloc_merge_req_ready    (alloc_merge_req_ready),
-      .merge_alloc_req          (seq_alloc_req),
-      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .step_alloc_req           (step_alloc_req),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
       .alloc_merge_rsp_page     (alloc_merge_rsp_page),
       .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
       .alloc_merge_lent         (alloc_merge_lent),
       .alloc_merge_quiet        (alloc_merge_quiet),
-      .merge_alloc_free_valid   (seq_alloc_free_valid),
-      .alloc_merge_free_ready   (alloc_merge_free_ready),
-      .merge_alloc_free         (seq_alloc_free),
       .merge_alloc_release_valid(merge_alloc_release_valid),
       .merge_alloc_release_vrf  (merge_alloc_release_vrf),
       .merge_alloc_release_pages(merge_alloc_release_pages),
       .merge_alloc_credit_valid (merge_alloc_credit_valid),
       .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
       .alloc_merge_credit       (alloc_merge_credit),
-      .seq_reloc_start          (seq_reloc_start),
-      .seq_reloc_rec            (seq_reloc_rec),
-      .reloc_seq_done           (reloc_seq_done),
-      .seq_build_load_valid     (seq_build_load_valid),
-      .seq_build_load_addr      (seq_build_load_addr),
-      .seq_build_load_data      (seq_build_load_data),
-      .seq_build_start          (seq_build_start),
-      .seq_build_cfg            (seq_build_cfg),
-      .seq_build_heads_old      (seq_build_heads_old),
-      .build_seq_done           (build_seq_done),
-      .build_seq_result         (build_seq_result),
-      .build_seq_heads_new      (build_seq_heads_new),
-      .build_seq_count_before   (build_seq_count_before),
-      .build_seq_sparse_head    (build_seq_sparse_head),
-      .seq_build_read_valid     (seq_build_read_valid),
-      .seq_build_read_addr      (seq_build_read_addr),
-      .build_seq_read_valid     (build_seq_read_valid),
-      .build_seq_read_data      (build_seq_read_data),
-      .seq_cover_delete         (seq_cover_delete),
-      .seq_cover_len            (seq_cover_len),
-      .seq_cover_nh             (seq_cover_nh),
-      .seq_cover_fallback       (seq_cover_fallback),
-      .seq_cover_ram            (seq_cover_ram),
-      .cover_seq_room           (cover_seq_room),
-      .seq_busy                 (seq_busy),
-      .merge_regs_done          (merge_regs_done)
+      .step_reloc_rec           (step_reloc_rec)
+  );
+
+  chn_merge_seq u_seq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .delta_merge_route     (delta_merge_route),
+      .seq_step_event        (seq_step_event),
+      .seq_step_node         (seq_step_node),
+      .step_seq_ctl          (step_seq_ctl),
+      .seq_ramq_push_valid   (seq_ramq_push_valid),
+      .seq_ramq_push_req     (seq_ramq_push_req),
+      .ramq_seq_count        (ramq_count),
+      .ram_merge_rsp         (ram_merge_rsp),
+      .ramq_seq_barrier      (ramq_barrier),
+      .ramq_seq_idle         (ramq_idle),
+      .seq_commit_push       (seq_commit_push),
+      .merge_alloc_req_valid (seq_alloc_req_valid),
+      .alloc_merge_req_ready (alloc_merge_req_ready),
+      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
+      .alloc_merge_quiet     (alloc_merge_quiet),
+      .merge_alloc_free_valid(seq_alloc_free_valid),
+      .alloc_merge_free_ready(alloc_merge_free_ready),
+      .merge_alloc_free      (seq_alloc_free),
+      .seq_reloc_start       (seq_reloc_start),
+      .reloc_seq_done        (reloc_seq_done),
+      .seq_build_load_valid  (seq_build_load_valid),
+      .seq_build_load_addr   (seq_build_load_addr),
+      .seq_build_load_data   (seq_build_load_data),
+      .seq_build_start       (seq_build_start),
+      .seq_build_cfg         (seq_build_cfg),
+      .seq_build_heads_old   (seq_build_heads_old),
+      .build_seq_done        (build_seq_done),
+      .build_seq_result      (build_seq_result),
+      .build_seq_heads_new   (build_seq_heads_new),
+      .build_seq_count_before(build_seq_count_before),
+      .build_seq_sparse_head (build_seq_sparse_head),
+      .seq_build_read_valid  (seq_build_read_valid),
+      .seq_build_read_addr   (seq_build_read_addr),
+      .build_seq_read_valid  (build_seq_read_valid),
+      .build_seq_read_data   (build_seq_read_data),
+      .seq_cover_delete      (seq_cover_delete),
+      .seq_cover_len         (seq_cover_len),
+      .seq_cover_nh          (seq_cover_nh),
+      .seq_cover_fallback    (seq_cover_fallback),
+      .seq_cover_ram         (seq_cover_ram),
+      .cover_seq_room        (cover_seq_room),
+      .seq_busy              (seq_busy)
   );
 
   chn_merge_build u_build (
@@ -252,8 +271,8 @@ module chn_merge
       .clk                   (clk),
       .rst_n                 (rst_n),
       .reloc_start           (seq_reloc_start),
-      .reloc_rec             (seq_reloc_rec),
-      .reloc_vrf             (seq_alloc_req.vrf),
+      .reloc_rec             (step_reloc_rec),
+      .reloc_vrf             (step_alloc_req.vrf),
       .alloc_merge_lent      (alloc_merge_lent),
       .reloc_done            (reloc_seq_done),
       .reloc_ramq_push_valid (reloc_ramq_push_valid),
@@ -279,7 +298,7 @@ module chn_merge
   assign step_ramq_push_req     = reloc_busy ? reloc_ramq_push_req : seq_ramq_push_req;
   assign step_commit_push       = seq_commit_push || reloc_commit_push;
   assign merge_alloc_req_valid  = seq_alloc_req_valid || reloc_alloc_req_valid;
-  assign merge_alloc_req        = reloc_busy ? reloc_alloc_req : seq_alloc_req;
+  assign merge_alloc_req        = reloc_busy ? reloc_alloc_req : step_alloc_req;
   assign merge_alloc_free_valid = seq_alloc_free_valid || reloc_alloc_free_valid;
   assign merge_alloc_free       = reloc_busy ? reloc_alloc_free : seq_alloc_free;
 

@@ -382,7 +382,7 @@ module tb;
     if (rst_n && (retired || merge_delta_retire) && (|ram_merge_pop)) begin
       fail($sformatf("RAM request popped after the step ended, pops %b", ram_merge_pop));
     end
-    if (merge_delta_take || u_dut.u_seq.resume) begin
+    if (merge_delta_take || u_dut.u_step.resume) begin
       retired = 1'b0;
     end else if (merge_delta_retire || merge_delta_round_start) begin
       retired = 1'b1;

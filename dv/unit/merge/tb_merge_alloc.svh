@@ -87,7 +87,7 @@
       end
       live_class[request_pool][alloc_merge_rsp_addr] = request_class;
       if (alloc_merge_rsp_page) begin
-        automatic int unsigned owner = u_dut.u_seq.entry_idx_q;
+        automatic int unsigned owner = u_dut.u_step.entry_idx_q;
         if (hold_expect[owner][request_pool] <= 0) begin
           fail($sformatf("pool %0d fresh page answered with no hold left", request_pool));
         end
@@ -107,7 +107,7 @@
     // of the held long entry of the same VRF, up to its first size
     for (int pool = 0; pool < NUM_POOLS; pool++) begin
       if (rst_n && alloc_merge_credit[pool]) begin
-        automatic int unsigned owner = u_dut.u_seq.entry_charged_q ? u_dut.u_seq.entry_idx_q : u_dut.u_seq.long_idx_q;
+        automatic int unsigned owner = u_dut.u_step.entry_charged_q ? u_dut.u_step.entry_idx_q : u_dut.u_step.long_idx_q;
         if (!merge_alloc_credit_valid[pool]) begin
           fail($sformatf("pool %0d refills a hold that did not ask for it", pool));
         end else if (hold_expect[owner][pool] >= hold_first[owner][pool]) begin
@@ -126,8 +126,8 @@
       fail("hold release without a retirement");
     end
     if (rst_n && merge_alloc_release_valid) begin
-      automatic int unsigned long_idx = u_dut.u_seq.long_idx_q;
-      automatic bit          pass_on = u_dut.u_seq.long_held_q && !u_dut.u_seq.entry_long_q &&
+      automatic int unsigned long_idx = u_dut.u_step.long_idx_q;
+      automatic bit          pass_on = u_dut.u_step.long_held_q && !u_dut.u_step.entry_long_q &&
                                        hold_charged.exists(long_idx) && hold_charged[long_idx] &&
                                        (hold_vrf[long_idx] == hold_vrf[merge_delta_retire_idx]);
       release_count++;

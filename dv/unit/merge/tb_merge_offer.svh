@@ -269,7 +269,7 @@
           step_count = 0;
         end
       end
-      if (u_dut.u_seq.resume) begin
+      if (u_dut.u_step.resume) begin
         if (step_open) begin
           fail("resume while a step is in progress");
         end
