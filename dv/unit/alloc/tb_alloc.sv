@@ -90,6 +90,9 @@ module tb;
   logic                                                      rsp_lent;
   logic        [  NUM_POOLS-1:0]                             lent;
   logic                                                      quiet;
+  logic        [  NUM_POOLS-1:0]                             credit_valid;
+  logic        [      VRF_W-1:0]                             credit_vrf;
+  logic        [  NUM_POOLS-1:0]                             credit;
   logic                                                      free_valid;
   logic                                                      free_ready;
   free_req_t                                                 free_req;
@@ -129,9 +132,9 @@ module tb;
       .alloc_merge_rsp_lent     (rsp_lent),
       .alloc_merge_lent         (lent),
       .alloc_merge_quiet        (quiet),
-      .merge_alloc_credit_valid ('0),
-      .merge_alloc_credit_vrf   ('0),
-      .alloc_merge_credit       (),
+      .merge_alloc_credit_valid (credit_valid),
+      .merge_alloc_credit_vrf   (credit_vrf),
+      .alloc_merge_credit       (credit),
       .merge_alloc_free_valid   (free_valid),
       .alloc_merge_free_ready   (free_ready),
       .merge_alloc_free         (free_req),
@@ -1286,6 +1289,171 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Hold requests against a refilled page return
+  // ===========================================================================
+
+  // Rule answer once the VRF's page at the address is back whole in its hold
+  function automatic status_e refill_code(input int vrf, input int pool, input int addr, input int len);
+    status_e code;
+    int      saved[$];
+    int      base;
+    base = addr - addr % page_words(pool);
+    for (int word = base; word < base + page_words(pool); word++) begin
+      saved.push_back(holder[pool][word]);
+      holder[pool][word] = -1;
+    end
+    held[vrf][pool]++;
+    code = expected_code(vrf, LEN_W'(len));
+    held[vrf][pool]--;
+    foreach (saved[index]) begin
+      holder[pool][base+index] = saved[index];
+    end
+    return code;
+  endfunction
+
+  // VRF 0 owns one LF1 page and holds two more. In the quota case its
+  // maximum is these three pages. In the full case the unmet minimum of
+  // VRF 1 leaves exactly the reserve and these holds free.
+  task automatic refill_setup(input bit full_case, input string what, output int addr);
+    status_e code;
+    reset_config();
+    if (!full_case) begin
+      cfg_pool_max[0][POOL_LF1] = WORDS_W'(3 * page_words(POOL_LF1));
+    end
+    must_take(0, POOL_LF1, PAGE_CLASS[POOL_LF1], addr);
+    if (full_case) begin
+      cfg_pool_min[1][POOL_LF1] =
+          WORDS_W'((model_free_pages(POOL_LF1) - 3 + model_owned_pages(1, POOL_LF1)) * page_words(POOL_LF1));
+    end
+    hold_one_page(0, POOL_LF1, code);
+    hold_one_page(0, POOL_LF1, code);
+    check(held[0][POOL_LF1] == 2 && model_owned_pages(0, POOL_LF1) == 1, $sformatf(
+          "%s: VRF 0 owns one LF1 page and holds two", what));
+    compare_accounting($sformatf("%s: set up", what));
+  endtask
+
+  // The owned page is freed whole while the refill is open, and a fourth
+  // /16 of VRF 0 starts the given number of cycles into the free. The
+  // offset returned is the request's first cycle less the refill's cycle.
+  task automatic refill_trial(input bit full_case, input int launch, input string what, output int offset);
+    int      addr;
+    int      credits;
+    longint  request_cycle;
+    longint  credit_cycle;
+    longint  held_peak;
+    longint  usage_peak;
+    longint  maximum;
+    longint  need;
+    status_e expected;
+    status_e refilled;
+    status_e code;
+
+    refill_setup(full_case, what, addr);
+    maximum  = longint'(cfg_pool_max[0][POOL_LF1]);
+    expected = expected_code(0, 16);
+    refilled = refill_code(0, POOL_LF1, addr, 16);
+    check(expected == (full_case ? STS_FULL : STS_QUOTA) && refilled == expected, $sformatf(
+          "%s: the rule gives %s before the return and %s after it", what, expected.name(), refilled.name()));
+
+    // Refill open from before the free until the page is back
+    @(negedge clk);
+    credit_vrf             = VRF_W'(0);
+    credit_valid[POOL_LF1] = 1'b1;
+    credits                = 0;
+    request_cycle          = -1;
+    credit_cycle           = -1;
+    held_peak              = 0;
+    usage_peak             = 0;
+    fork
+      begin : watch
+        forever begin
+          @(posedge clk);
+          if (charge_valid && request_cycle < 0) begin
+            request_cycle = cycle;
+          end
+          if (credit[POOL_LF1]) begin
+            credits++;
+            credit_cycle = cycle;
+          end
+          if (longint'(vrf_charged[0][POOL_LF1]) > held_peak) begin
+            held_peak = longint'(vrf_charged[0][POOL_LF1]);
+          end
+          if (longint'(vrf_owned[0][POOL_LF1]) + longint'(vrf_charged[0][POOL_LF1]) > usage_peak) begin
+            usage_peak = longint'(vrf_owned[0][POOL_LF1]) + longint'(vrf_charged[0][POOL_LF1]);
+          end
+        end
+      end
+      begin
+        fork
+          free_block(find_addr(POOL_LF1, addr));
+          begin
+            repeat (launch) @(negedge clk);
+            charge(0, 16, code);
+          end
+        join
+        drain();
+        disable watch;
+      end
+    join
+    credit_valid = '0;
+    held[0][POOL_LF1] += longint'(credits);
+    offset = int'(request_cycle - credit_cycle);
+
+    check(credits == 1, $sformatf("%s: the returned page is refilled once, seen %0d", what, credits));
+    check(code == expected, $sformatf(
+          "%s: fourth /16 at %0d cycles from the refill gave %s, model %s", what, offset, code.name(), expected.name()
+          ));
+    check(held_peak <= maximum && usage_peak <= maximum, $sformatf(
+          "%s at %0d cycles: VRF 0 peaked at %0d held and %0d owned plus held words, maximum %0d",
+          what,
+          offset,
+          held_peak,
+          usage_peak,
+          maximum
+          ));
+
+    // Free pages still cover the reserve and every VRF's claim
+    need = 1;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      longint unmet;
+      longint claim;
+      unmet = ceil_pages(longint'(cfg_pool_min[vrf][POOL_LF1]), POOL_LF1) -
+          longint'(vrf_owned[vrf][POOL_LF1]) / page_words(POOL_LF1);
+      claim = longint'(vrf_charged[vrf][POOL_LF1]) / page_words(POOL_LF1);
+      need += (unmet > claim) ? unmet : claim;
+    end
+    check(need * page_words(POOL_LF1) <= longint'(pool_free[POOL_LF1]), $sformatf(
+          "%s at %0d cycles: LF1 claims %0d pages with the reserve, %0d words free",
+          what,
+          offset,
+          need,
+          pool_free[POOL_LF1]
+          ));
+
+    compare_accounting($sformatf("%s at %0d cycles: page refilled", what, offset));
+    release_everything();
+    reset_config();
+    compare_accounting($sformatf("%s at %0d cycles: done", what, offset));
+  endtask
+
+  // A hold whose pipeline meets a refilled page return counts that page
+  // once, whatever the cycle. The first trial measures where the refill
+  // lands and sets the launch of the others.
+  task automatic test_refill_overlap(input bit full_case);
+    int    ahead;
+    int    offset;
+    string what;
+    what = full_case ? "refill against full" : "refill against quota";
+    refill_trial(full_case, 0, what, ahead);
+    $display("%s: a request started with the free is %0d cycles from the refill", what, ahead);
+    for (int target = -3; target <= 3; target++) begin
+      refill_trial(full_case, target - ahead, what, offset);
+      check(offset == target, $sformatf("%s: request at %0d cycles from the refill, aimed at %0d", what, offset, target
+            ));
+    end
+  endtask
+
+  // ===========================================================================
   // Random sequences
   // ===========================================================================
 
@@ -1378,6 +1546,8 @@ module tb;
     req           = '0;
     free_valid    = 1'b0;
     free_req      = '0;
+    credit_valid  = '0;
+    credit_vrf    = '0;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1403,6 +1573,8 @@ module tb;
     test_rv5();
     test_dr5(1'b0);
     test_dr5(1'b1);
+    test_refill_overlap(1'b0);
+    test_refill_overlap(1'b1);
     test_random(RANDOM_OPS);
     finish();
   end
