@@ -227,9 +227,14 @@ any queue holds a request. Its modules are listed below.
    * - ``chn_merge``
      - request queues, slot request, commit barrier, cover queue sharing,
        copy-back path selection
+   * - ``chn_merge_step``
+     - running entry, long-entry context, take, resume, suspend and retire,
+       hold accounting, allocation requests, relocation records
    * - ``chn_merge_seq``
-     - take, resume, walk, load, rebuild, allocate, write, commit, free, step
-       end, suspend, retire
+     - walk, load, rebuild, allocate, write, commit, free, step end
+   * - ``chn_merge_access``
+     - request queue pushes, builder streams and new node words of the
+       sequencer
    * - ``chn_merge_entry``
      - target level, position range and rule of the entry
    * - ``chn_merge_decode``
@@ -325,7 +330,9 @@ more. Each is merged whole. When the snapshot is exhausted the buffer raises
 group. It reads the group word and the leaf segment again from the RAMs,
 because a short entry of the round can have rewritten them. A long entry
 therefore takes at least one step after every round, and an entry committed
-after a snapshot waits for the next round.
+after a snapshot waits for the next round. The last step of a long entry
+starts a round as well, which runs after the entry has retired, so the short
+entries then pending are merged before the next long entry is taken.
 
 While a long entry is held, running or suspended, the buffer offers no other
 long entry. Its own delta entry stays frozen and visible to lookups throughout.
