@@ -246,23 +246,25 @@ folder. The rumur model checker must be installed (it is a Debian package).
 
 The table below gives the results of the normal runs as measured by
 ``make model`` on the 8-thread build machine while other simulations kept it
-loaded about 2.5 times over. The whole target, fault runs included, took 23
-minutes. Times grow with the load on the machine, and on an idle machine the
-target took 5 minutes 36 seconds before the step runs were added.
+loaded about 2.5 times over. The whole target, fault runs included, took 20
+minutes 29 seconds, and all 23 runs gave the expected result. Times grow with
+the load on the machine. In an earlier run under the same load protocol_chunks
+took 117 seconds, so the longest run keeps more than a third of its limit
+only while the machine is not loaded further.
 
 .. table::
 
    =================  ===========  ========  ========
    Run                States       Time (s)  Result
    =================  ===========  ========  ========
-   protocol_default   297,045      101       pass
-   protocol_levels    410,524      142       pass
-   protocol_chunks    477,105      117       pass
-   protocol_ahead     433,036      94        pass
-   protocol_passed    581,374      153       pass
-   protocol_two_long  320,922      68        pass
-   pipeline           2,835,951    155       pass
-   pipeline_reuse     368,178      16        pass
+   protocol_default   297,045      61        pass
+   protocol_levels    410,524      87        pass
+   protocol_chunks    477,105      187       pass
+   protocol_ahead     433,036      103       pass
+   protocol_passed    581,374      141       pass
+   protocol_two_long  320,922      83        pass
+   pipeline           2,835,951    145       pass
+   pipeline_reuse     368,178      14        pass
    =================  ===========  ========  ========
 
 The fault runs below each remove one rule and report the counterexample
