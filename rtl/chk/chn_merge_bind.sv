@@ -29,7 +29,6 @@ bind chn_merge chn_merge_chk u_merge_chk (
     .ramq_barrier           (ramq_barrier),
     .cover_ramq_push_valid  (cover_ramq_push_valid),
     .seq_ramq_push_valid    (seq_ramq_push_valid),
-    .cover_busy             (cover_seq_busy),
     .cover_ram              (seq_cover_ram),
     .cover_push_valid       (build_cover_push_valid),
     .cover_push_ready       (u_cover.pending_push_ready),

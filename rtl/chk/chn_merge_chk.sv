@@ -35,7 +35,6 @@ module chn_merge_chk
     input logic     [NUM_RAMS-1:0] ramq_push_ready,
     input logic                    seq_commit_push,
     input logic                    ramq_barrier,
-    input logic                    cover_busy,
     input logic                    cover_ramq_push_valid,
     input logic     [NUM_RAMS-1:0] seq_ramq_push_valid,
     input ram_e                    cover_ram,
@@ -59,17 +58,16 @@ module chn_merge_chk
   // Model state
   // ===========================================================================
 
-  logic                        step_open_q;
-  logic [DELTA_IDX_W-1:0]      step_idx_q;
-  logic                        held_q;
-  logic [DELTA_IDX_W-1:0]      held_idx_q;
-  logic                        round_q;
-  logic [           31:0]      round_cycles_q;
-  logic [  DELTA_IDX_W:0]      round_takes_q;
-  logic                        take_long;
-  logic                        alloc_open_q;
-  logic [   NUM_RAMS-1:0][3:0] writes_queued_q;
-  logic [   NUM_RAMS-1:0]      writes_clear;
+  logic                   step_open_q;
+  logic [DELTA_IDX_W-1:0] step_idx_q;
+  logic                   held_q;
+  logic [DELTA_IDX_W-1:0] held_idx_q;
+  logic                   round_q;
+  logic [           31:0] round_cycles_q;
+  logic [  DELTA_IDX_W:0] round_takes_q;
+  logic                   take_long;
+  logic                   alloc_open_q;
+  logic [   NUM_RAMS-1:0] writes_clear;
 
   assign take_long = (delta_merge_len != '0) && (delta_merge_len < LEN_W'(10));
 
@@ -102,7 +100,8 @@ module chn_merge_chk
         held_q <= 1'b0;
       end
 
-      if (merge_delta_round_start) begin
+      // The round after the last step has no long entry left to bound
+      if (merge_delta_round_start && !merge_delta_retire) begin
         round_q        <= 1'b1;
         round_cycles_q <= '0;
         round_takes_q  <= '0;
@@ -122,19 +121,39 @@ module chn_merge_chk
     end
   end
 
-  // Writes waiting in each queue, counted from pushes and pops
+  // Writes of the sequencer waiting in each queue. A shadow of each queue keeps
+  // the origin of every request in order, because a cover write of the cover
+  // engine may still wait behind the barrier once the engine has gone idle.
+  // Covers rewrite chunks that are already reachable, so a commit need not
+  // wait for them.
+  localparam int unsigned SHADOW = 8;
+
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_count
-    logic write_push;
-    logic write_pop;
-    assign write_push      = ramq_push_valid[r] && ramq_push_req[r].write;
-    assign write_pop       = ram_merge_pop[r] && merge_ram_req[r].write;
-    assign writes_clear[r] = (writes_queued_q[r] == '0) || (cover_busy && (cover_ram == ram_e'(r)));
+    logic              push;
+    logic              pop;
+    logic              from_seq;
+    logic [SHADOW-1:0] seq_write_q;
+    logic [       3:0] depth_q;
+
+    assign push            = ramq_push_valid[r] && ramq_push_ready[r];
+    assign pop             = ram_merge_pop[r] && merge_ram_req[r].valid;
+    assign from_seq        = ramq_push_req[r].write && !(cover_ramq_push_valid && (cover_ram == ram_e'(r)));
+    assign writes_clear[r] = (seq_write_q == '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        writes_queued_q[r] <= '0;
-      end else if (write_push != write_pop) begin
-        writes_queued_q[r] <= write_push ? writes_queued_q[r] + 1'b1 : writes_queued_q[r] - 1'b1;
+        seq_write_q <= '0;
+        depth_q     <= '0;
+      end else begin
+        logic [SHADOW-1:0] shifted;
+        logic [       3:0] depth;
+        shifted = pop ? (seq_write_q >> 1) : seq_write_q;
+        depth   = depth_q - 4'(pop);
+        if (push) begin
+          shifted[depth[2:0]] = from_seq;
+        end
+        seq_write_q <= shifted;
+        depth_q     <= depth + 4'(push);
       end
     end
   end
@@ -166,7 +185,7 @@ module chn_merge_chk
 
   a_round_after_long_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_delta_round_start |-> held_q && step_open_q && (step_idx_q == held_idx_q) && !merge_delta_retire);
+    merge_delta_round_start |-> held_q && step_open_q && (step_idx_q == held_idx_q));
 
   // Nothing of the step is left in flight when it ends
   a_step_end_quiet :

@@ -121,7 +121,9 @@ module chn_merge_step
   assign merge_delta_take = seq.idle && init_done && delta_merge_valid;
   assign merge_delta_retire = step_end && !step_more;
   assign merge_delta_retire_idx = entry_idx_q;
-  assign merge_delta_round_start = step_end && step_more;
+  // The last step starts a round too, so the short entries then pending go
+  // ahead of the next long entry
+  assign merge_delta_round_start = step_end && entry_long_q;
   assign merge_delta_long_held = long_held_q;
   assign merge_regs_done = merge_delta_retire;
 

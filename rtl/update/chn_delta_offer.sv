@@ -60,10 +60,11 @@ module chn_delta_offer
       round_valid_q <= 1'b0;
       round_left_q  <= 1'b0;
     end else begin
-      if (!merge_delta_long_held) begin
-        round_open_q <= 1'b0;
-      end else if (merge_delta_round_start) begin
+      // The round after the last step of a long entry runs on without it
+      if (merge_delta_round_start) begin
         round_open_q <= 1'b1;
+      end else if (!merge_delta_long_held && delta_merge_round_done) begin
+        round_open_q <= 1'b0;
       end
       round_valid_q <= round_open_q && !merge_delta_round_start;
       round_left_q  <= |(round_snapshot_q & entry_eligible);

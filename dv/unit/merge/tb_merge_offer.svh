@@ -98,6 +98,12 @@
           fail("take without an offer");
         end else begin
           flight[pending_q[offer_pos].idx].take_cycle = cycle;
+          foreach (round_snapshot[i]) begin
+            if (round_snapshot[i] == pending_q[offer_pos].idx) begin
+              round_snapshot.delete(i);
+              break;
+            end
+          end
           pending_q.delete(offer_pos);
           offer_on = 1'b0;
         end
@@ -113,7 +119,9 @@
       end else if (round_settle > 0) begin
         round_settle--;
       end
-      if (!merge_delta_long_held && !merge_delta_round_start) begin
+      // The round after a long entry's last step runs on until its snapshot is served
+      if (!merge_delta_long_held && !merge_delta_round_start && round_open && (round_settle == 0) &&
+          !snapshot_left()) begin
         round_open = 1'b0;
       end
     end
@@ -277,7 +285,7 @@
         step_long  = 1'b1;
         step_start = cycle;
       end
-      if (merge_delta_round_start) begin
+      if (merge_delta_round_start && !merge_delta_retire) begin
         step_finish();
         round_watch       = 1'b1;
         round_begin       = cycle;
