@@ -233,8 +233,11 @@ saturated ports share the lookup slots in proportion to their weights. A
 request is eligible only if its port has a credit.
 
 The merge engine earns one pipeline slot every N cycles while it has work,
-where N is MERGE_SHARE. An earned slot is taken at the next lookup boundary,
-and a slot that no lookup can use goes to the merge engine when it has work.
+where N is MERGE_SHARE. It has work while an access to a trie RAM waits in one
+of its request queues, not while it waits for its own read data, the allocator
+or the reclaim delay, so with an entry pending it can take fewer than one slot
+in N. An earned slot is taken at the next lookup boundary, and a slot that no
+lookup can use goes to the merge engine when it has work.
 With every port saturated, lookups therefore keep at least (N−1)/N of the
 slots, which is 7/8 at the reset value. The order in which ports are served
 within these rules is free, and the testbench checks only the shares, the
@@ -537,10 +540,12 @@ below.
    * - A command commits while a delete inside its prefix is pending
      - The delete's fallback follows section 5.6.
    * - A command while an entry of length 1 to 9 is being merged
-     - The long entry is merged one group at a time. Between two groups,
-       every other entry of length 0 or 10 to 32 that is then pending is
-       merged whole, and a second entry of length 1 to 9 waits until the first
-       retires. Results follow section 4.2 throughout.
+     - The long entry is merged one group at a time. Between two groups, and
+       after the last group before any other entry of length 1 to 9 is
+       taken, every entry of length 0 or 10 to 32 that is then pending is
+       merged whole. An entry committed, or locked by a decision, at that
+       moment waits for the next such round. A second entry of length 1 to 9
+       waits until the first retires. Results follow section 4.2 throughout.
    * - A command on the key of an entry of length 1 to 9 that is being merged
      - As for any entry being merged: a new entry is taken, and the long entry
        finishes every group and retires before the new one is merged.
@@ -777,9 +782,9 @@ to its retirement is at most
    T = S + ΣM + M\ :sub:`own`
 
 where S is one step of an entry of length 1 to 9 that is being merged, the sum
-runs over the entries taken between the commit and the entry's own take, and M
-is the merge time of an entry, with the figures below. A step or merge that
-borrows a reserve page adds its return.
+runs over the entries taken between the entry's last commit and its own take,
+and M is the merge time of an entry, with the figures below. A step or merge
+that borrows a reserve page adds its return.
 
 .. list-table::
    :header-rows: 1
