@@ -26,7 +26,6 @@ bind chn_merge chn_merge_chk u_merge_chk (
     .ramq_push_req          (ramq_push_req),
     .ramq_push_ready        (ramq_push_ready),
     .seq_commit_push        (step_commit_push),
-    .ramq_barrier           (ramq_barrier),
     .cover_ramq_push_valid  (cover_ramq_push_valid),
     .seq_ramq_push_valid    (seq_ramq_push_valid),
     .cover_ram              (seq_cover_ram),

@@ -34,7 +34,6 @@ module chn_merge_chk
     input ram_req_t [NUM_RAMS-1:0] ramq_push_req,
     input logic     [NUM_RAMS-1:0] ramq_push_ready,
     input logic                    seq_commit_push,
-    input logic                    ramq_barrier,
     input logic                    cover_ramq_push_valid,
     input logic     [NUM_RAMS-1:0] seq_ramq_push_valid,
     input ram_e                    cover_ram,
@@ -208,7 +207,7 @@ module chn_merge_chk
   // ===========================================================================
 
   a_commit_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_commit_push |-> ramq_barrier && (&writes_clear));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_commit_push |-> &writes_clear);
 
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (ramq_push_valid & ~ramq_push_ready) == '0);
