@@ -9,7 +9,7 @@ import cocotb
 from cocotb.triggers import Lock
 
 from chn_cases import OK_ONLY, all_ports, load, wait_merged
-from chn_env import Env, TestFailure, add, delete
+from chn_env import LATENCY, Env, TestFailure, add, delete, format_address
 from chn_model import CODE_FULL, CODE_OK, CODE_QUOTA, prefix_mask
 from chn_model import registers as reg
 from chn_model.commands import NUM_POOLS
@@ -730,66 +730,173 @@ async def sustained_churn(dut, commands=300, base_routes=120):
 # -----------------------------------------------------------------------------
 
 
-async def share_in_long_merge(dut, window=3000, shares=(8, 4, 16, 8)):
-    env, generator = await start(dut, "share_in_long_merge")
+# Long entry over full level-1 groups of chunks: a /6 is 16 groups of 64 /16s
+SHARE_LONG       = (6, 0x40000000)
+SHARE_STEP       = 64
+SHARE_LEAD       = 250
+SHARE_WINDOW     = 500
+SHARE_EMPTY_SPAN = 3000
 
-    def picks():
-        return (generator.randrange(env.num_vrf), generator.getrandbits(32))
 
-    all_ports(env, lookup_source(env, generator, picks))
-    await env.cycles(200)
-    pair = 2 if env.rpf else 1
+def share_floors(share, slots, pair):
+    """Floors of the lookup share and of the merge share in a window of slots cycles.
 
-    # Every window lies inside one /1 merge: MERGES does not move and DELTA_OCC stays at 1 across it
-    command = add(0, 1, 0x00000000, 7001)
-    record = await env.send(command, expect=OK_ONLY)
-    await env.cycles(400)
-    checked = 0
-    for share in shares:
-        await env.write(reg.MERGE_SHARE, share)
-        await env.cycles(100)
+    The merge engine earns at most one slot every N cycles and holds at most one,
+    so lookups lose at most slots/N + 1 slots, plus one for the earn counter's
+    phase and one for an rpf2 pair that straddles the window's first edge.
+    While it has work in every cycle it takes at least slots/N - 2 slots, one
+    token being lost at each edge. Each step boundary can lose one more token.
+    A step over a full group writes 64 chunk covers, one per merge slot, so with
+    every port saturated it lasts at least 63 N cycles. A pair straddling the
+    last edge costs one more slot in rpf2.
+    """
+    edge = pair - 1
+    lookup = (share - 1) / share - (2 + edge) / slots
+    boundaries = slots // ((SHARE_STEP - 1) * share) + 1
+    merge = 1 / share - (2 + boundaries + edge) / slots
+    return lookup, merge, boundaries
+
+
+class ShareWindows:
+    def __init__(self, env):
+        self.env = env
+        self.pair = 2 if env.rpf else 1
+        self.windows = []
+
+    async def measure(self, name, share, slots, pending_since, merge_checked):
+        """Lookup and other slots over one window, and whether the entry stayed pending across it."""
+        env = self.env
         merges = await env.read(reg.MERGES)
         occupancy = await env.read(reg.DELTA_OCC) & 0x1FF
         begin = env.cycle
-        await env.cycles(window)
+        await env.cycles(slots)
         end = env.cycle
-        after = await env.read(reg.MERGES)
+        merges_after = await env.read(reg.MERGES)
         occupancy_after = await env.read(reg.DELTA_OCC) & 0x1FF
-        if after != merges or occupancy != 1 or occupancy_after != 1:
-            env.error(f"MERGE_SHARE {share}: the /1 committed in cycle {record.status_cycle} was not pending "
-                      f"across the window (MERGES {merges} to {after}, DELTA_OCC {occupancy} to {occupancy_after})")
-            continue
 
-        # Slots that no lookup took went to the merge engine or stayed idle, so the merge share is an upper bound
+        # Accepts are dated by their results, so every result of the window must be in
+        await env.cycles(LATENCY + 4)
         accepted = sum(1 for state in env.port for accept in state.accepts if begin <= accept < end)
-        slots = end - begin
-        lookup_share = accepted * pair / slots
-        merge_share = 1 - lookup_share
-        slack = pair * 4 / slots
-        env.log.info(
-            "MERGE_SHARE %d, /1 pending since cycle %d: lookups %.4f of %d slots, merge engine at most %.4f "
-            "(1/N = %.4f)",
-            share,
-            record.status_cycle,
-            lookup_share,
-            slots,
-            merge_share,
-            1 / share,
+        lookup_share = accepted * self.pair / slots
+        other_share = 1 - lookup_share
+        lookup_floor, merge_floor, boundaries = share_floors(share, slots, self.pair)
+        pending = (
+            merges_after == merges
+            and occupancy == 1
+            and occupancy_after == 1
+            and merges == pending_since
         )
-        if share >= 8 and lookup_share < 7 / 8:
-            env.error(f"MERGE_SHARE {share}: lookups kept {lookup_share:.4f} of the slots, under 7/8")
-        if lookup_share < (share - 1) / share - slack:
-            env.error(f"MERGE_SHARE {share}: lookups kept {lookup_share:.4f} of the slots, under (N-1)/N")
-        if merge_share < 1 / share - slack:
-            env.error(
-                f"MERGE_SHARE {share}: lookups took {lookup_share:.4f} of the slots with a long entry pending, "
-                f"which leaves the merge engine under 1/N = {1 / share:.4f}"
-            )
-        checked += 1
+        if not merge_checked:
+            merge_floor = None
+        window = dict(name=name, share=share, slots=slots, begin=begin, lookup=lookup_share,
+                      other=other_share, lookup_floor=lookup_floor, merge_floor=merge_floor,
+                      boundaries=boundaries, pending=pending)
+        self.windows.append(window)
+        floor_text = "not checked" if merge_floor is None else f"floor {merge_floor:.4f}, {boundaries} step boundaries"
+        env.log.info(
+            "%s at MERGE_SHARE %d, cycles %d to %d: lookups %.4f (floor %.4f), other slots %.4f (merge %s), "
+            "MERGES %d to %d, DELTA_OCC %d to %d",
+            name, share, begin, end, lookup_share, lookup_floor, other_share, floor_text,
+            merges, merges_after, occupancy, occupancy_after,
+        )
+        if lookup_share < lookup_floor:
+            env.error(f"{name} at MERGE_SHARE {share}: lookups kept {lookup_share:.4f} of {slots} slots, "
+                      f"under (N-1)/N less {(share - 1) / share - lookup_floor:.4f}")
+        return window
 
-    # The rest of the /1 runs without lookups, so that it retires soon
+    def summary(self):
+        fields = [f"build={self.env.build}"]
+        for index, window in enumerate(self.windows):
+            floor = "none" if window["merge_floor"] is None else f"{window['merge_floor']:.4f}"
+            fields.append(
+                f"w{index}_{window['name']}_n{window['share']}="
+                f"{window['lookup']:.4f}/{window['other']:.4f}/{floor}"
+            )
+        return " ".join(fields)
+
+
+async def share_long_pass(env, windows, command, share, name):
+    """One long command at MERGE_SHARE share, with a window inside its chunk covers."""
+    merges = await env.read(reg.MERGES)
+    await env.write(reg.MERGE_SHARE, share)
+    await env.send(command, expect=OK_ONLY)
+    await env.cycles(SHARE_LEAD * share)
+    window = await windows.measure(name, share, SHARE_WINDOW * share, merges, merge_checked=True)
+    if not window["pending"]:
+        env.error(f"{name} at MERGE_SHARE {share}: {command} was not pending across the window")
+    elif window["other"] < window["merge_floor"]:
+        env.error(
+            f"{name} at MERGE_SHARE {share}: with {command} rewriting chunk covers, lookups took "
+            f"{window['lookup']:.4f} of {window['slots']} slots, leaving {window['other']:.4f}, under "
+            f"1/N = {1 / share:.4f} less {1 / share - window['merge_floor']:.4f}"
+        )
+    await wait_merged(env, limit=400000)
+
+
+async def share_in_long_merge(dut):
+    env, generator = await start(dut, "share_in_long_merge")
+    windows = ShareWindows(env)
+
+    # A /1 on an empty table
+    def random_picks():
+        return (generator.randrange(env.num_vrf), generator.getrandbits(32))
+
+    all_ports(env, lookup_source(env, generator, random_picks))
+    await env.cycles(200)
+    merges = await env.read(reg.MERGES)
+    slash1 = add(0, 1, 0x00000000, 7001)
+    await env.send(slash1, expect=OK_ONLY)
+    await env.cycles(400)
+    for share in (8, 4, 16, 8):
+        await env.write(reg.MERGE_SHARE, share)
+        await env.cycles(100)
+        # The merge share is only measured here. A /1 on an empty table mostly waits for its own read
+        # data and the allocator, which is not work under the arbitration rules (Chinle-LPM Interface
+        # Specification, section 4.3), so the engine may take fewer than one slot in N.
+        window = await windows.measure("empty_slash1", share, SHARE_EMPTY_SPAN, merges, merge_checked=False)
+        if not window["pending"]:
+            env.error(f"MERGE_SHARE {share}: {slash1} was not pending across the window")
+
+    # The /1 leaves without lookups, so that the chunks go in on an empty table
+    await env.drain_lookups()
+    await env.write(reg.MERGE_SHARE, 8)
+    await wait_merged(env, limit=400000)
+    await env.send(delete(0, 1, 0x00000000), expect=OK_ONLY)
+    await wait_merged(env, limit=400000)
+
+    # Full groups first, so that the last group is the only partial one
+    length, base = SHARE_LONG
+    first_block = base >> 16
+    blocks = list(range(first_block, first_block + (1 << (16 - length))))
+    begin = env.cycle
+    placed = await load_chunks(env, generator, blocks, nh=4000)
+    # Every step that can begin before a window ends must rewrite a full group of covers
+    groups = [0] * (len(blocks) // SHARE_STEP)
+    for _, _, prefix in placed:
+        groups[((prefix >> 16) - first_block) // SHARE_STEP] += 1
+    full = next((index for index, count in enumerate(groups) if count < SHARE_STEP), len(groups))
+    needed = (SHARE_LEAD + SHARE_WINDOW) // (SHARE_STEP - 1) + 2
+    env.log.info("%d /24 chunks under %s/%d in %d cycles, chunks per group %s", len(placed),
+                 format_address(base), length, env.cycle - begin, groups)
+    if full < needed:
+        env.error(f"{full} leading full level-1 groups of chunks under {format_address(base)}/{length}, "
+                  f"{needed} needed")
+    chunk_addresses = [prefix | generator.randrange(256) for (_, _, prefix) in placed]
+
+    def chunk_picks():
+        if generator.random() < 0.5 and chunk_addresses:
+            return (0, generator.choice(chunk_addresses))
+        return random_picks()
+
+    all_ports(env, lookup_source(env, generator, chunk_picks))
+    await env.cycles(200)
+    long_add = add(0, length, base, 7002)
+    long_delete = delete(0, length, base)
+    for command, share, name in ((long_add, 8, "add"), (long_delete, 4, "delete"),
+                                 (replace(long_add, seq=0), 16, "add"), (replace(long_delete, seq=0), 8, "delete")):
+        await share_long_pass(env, windows, command, share, f"{name}_slash{length}")
+
+    env.log.info("share-summary %s", windows.summary())
     await env.write(reg.MERGE_SHARE, 8)
     await env.drain_lookups()
-    merged = await wait_merged(env, limit=400000)
-    env.log.info("the /1 retired %d cycles after the lookups stopped, %d windows checked", merged, checked)
     env.check()

@@ -22,6 +22,6 @@ async def test_sustained_churn(dut):
     await steps.sustained_churn(dut)
 
 
-@cocotb.test(timeout_time=2000, timeout_unit="us")
+@cocotb.test(timeout_time=4000, timeout_unit="us")
 async def test_share_in_long_merge(dut):
     await steps.share_in_long_merge(dut)
