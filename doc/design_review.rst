@@ -48,15 +48,15 @@ issues in the README.
      - A shadowed add parked for memory, its successor delete merged and
        retired, and the parked add later wrote the deleted route back.
      - critical
-     - No parking. Memory is charged at commit, the copy comes from a merge
+     - No parking. Memory is held at commit, the copy comes from a merge
        reserve, and a shadowed entry retires before its successor is taken.
      - ``test_delete_shadow`` and ``test_delete_during_merge`` (lpm4)
    * - DR-5
      - With a pool full, no delete could allocate its copy, nothing was freed
        again, and the VRF was refused until reset.
      - critical
-     - Per-pool merge reserve. Deletes carry no charge. Usage counts live
-       blocks only.
+     - Per-pool merge reserve. Deletes hold no pages. Usage counts owned
+       pages (RV-4).
      - ``test_pool_limit_full`` and ``test_pool_fill_and_drain`` (lpm4), allocator unit testbench (``test_dr5``)
    * - DR-6
      - The /0 merge wrote the default register directly, so lookups accepted
