@@ -24,6 +24,15 @@ def main():
         print(f"check_layout: expected one log folder under {work}/logs, found {len(logs)}")
         return 1
     failed = 0
+
+    # The flow stops before the final netlist if any net is left unrouted
+    routed = sorted(work.glob("results/*/*/base/6_final.v"))
+    if len(routed) != 1 or routed[0].stat().st_size == 0:
+        print(f"FAIL routed netlist: no 6_final.v under {work}/results")
+        failed += 1
+    else:
+        print(f"PASS routed netlist: {routed[0]}")
+
     for file_name, key, label, accept in CHECKS:
         path = logs[0] / file_name
         metrics = json.loads(path.read_text()) if path.is_file() else {}
