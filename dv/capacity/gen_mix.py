@@ -33,15 +33,27 @@
 # Branch blocks are /16s carved into /22 and /23 branch subnets. Split subnets
 # are user /24s cut by a random binary partition. The run sends the routes as
 # adds in a shuffled order, so the VRFs interleave as in a full table load.
+#
+# The churn that follows the load draws its kinds and lengths from the
+# enterprise churn mix of the reduced-size tests: a VRF at random, then an add
+# of a new prefix, a modify or a delete of a loaded one, with the length taken
+# from the same mix, short prefixes and the default route at its rates. Every
+# delete carries the fallback that the table gives once the commands before it
+# have committed, so the run counts on every earlier churn command going
+# through, refused ones being sent again.
 
 import argparse
 import random
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "cases"))
+from chn_routes import Churn, enterprise_length  # noqa: E402
+
 SEEDS = {
     "capacity_mix": 0x5EED0801,
     "capacity_lookups": 0x5EED0802,
+    "capacity_churn": 0x5EED0803,
 }
 
 ROUTES = 65536
@@ -85,6 +97,12 @@ LINKS_30_PER_BLOCK = (16, 64)
 LINKS_31_PER_BLOCK = (16, 128)
 
 OP_ADD = 1
+OP_MODIFY = 2
+OP_DELETE = 3
+
+# Share of the default route among churn lengths, and commands before a key is used again
+CHURN_DEFAULT_SHARE = 0.02
+CHURN_KEY_SPACING = 8
 
 
 def mask(length):
@@ -296,8 +314,118 @@ def sample_lookups(table, count):
     return lookups
 
 
-def command(seq, vrf, prefix, length, nh):
-    return OP_ADD | vrf << 4 | length << 8 | (seq & 0xFFFF) << 16 | prefix << 32 | nh << 64
+def command(seq, vrf, prefix, length, nh, opcode=OP_ADD, fallback=None):
+    word = opcode | vrf << 4 | length << 8 | (seq & 0xFFFF) << 16 | prefix << 32 | nh << 64
+    if fallback is not None:
+        fallback_length, fallback_nh = fallback
+        word |= fallback_length << 80 | 1 << 87 | fallback_nh << 88
+    return word
+
+
+# -----------------------------------------------------------------------------
+# Churn after the load
+# -----------------------------------------------------------------------------
+
+
+class ChurnPlan:
+    def __init__(self, table):
+        self.generator = random.Random(SEEDS["capacity_churn"])
+        mix = Churn("churn", vrfs=range(NUM_VRF))
+        self.add_share = mix.add
+        self.modify_share = mix.modify
+        self.live = [dict() for _ in range(NUM_VRF)]
+        self.by_length = [dict() for _ in range(NUM_VRF)]
+        self.blocks = [set() for _ in range(NUM_VRF)]
+        for vrf, prefix, length, nh in table:
+            self.set(vrf, prefix, length, nh)
+            if length >= 16:
+                self.blocks[vrf].add(prefix & mask(16))
+        self.blocks = [sorted(blocks) for blocks in self.blocks]
+        self.recent = []
+
+    def set(self, vrf, prefix, length, nh):
+        if (prefix, length) not in self.live[vrf]:
+            self.by_length[vrf].setdefault(length, []).append(prefix)
+        self.live[vrf][(prefix, length)] = nh
+
+    def remove(self, vrf, prefix, length):
+        del self.live[vrf][(prefix, length)]
+        self.by_length[vrf][length].remove(prefix)
+
+    def fallback(self, vrf, prefix, length):
+        for shorter in range(length - 1, -1, -1):
+            nh = self.live[vrf].get((prefix & mask(shorter), shorter))
+            if nh is not None:
+                return shorter, nh
+        return None
+
+    def length(self):
+        if self.generator.random() < CHURN_DEFAULT_SHARE:
+            return 0
+        return enterprise_length(self.generator)
+
+    def new_prefix(self, vrf, length):
+        while True:
+            if length >= 16:
+                address = self.generator.choice(self.blocks[vrf]) | self.generator.randrange(1 << 16)
+            else:
+                address = self.generator.randrange(1, 224) << 24 | self.generator.randrange(1 << 24)
+            prefix = address & mask(length)
+            if (prefix, length) not in self.live[vrf] and (vrf, prefix, length) not in self.recent:
+                return prefix
+
+    def loaded_prefix(self, vrf, length):
+        choices = [
+            prefix for prefix in self.by_length[vrf].get(length, []) if (vrf, prefix, length) not in self.recent
+        ]
+        return self.generator.choice(choices) if choices else None
+
+    def pick(self, seq):
+        # The default route is the only /0 of a VRF, so a recent one means a new draw
+        while True:
+            vrf = self.generator.randrange(NUM_VRF)
+            draw = self.generator.random()
+            length = self.length()
+            nh = self.generator.randrange(1, NH_LIMIT)
+            if length or (vrf, 0, 0) not in self.recent:
+                break
+        prefix = None if draw < self.add_share else self.loaded_prefix(vrf, length)
+        if length == 0 and prefix is None and (0, 0) in self.live[vrf]:
+            prefix = 0
+        if prefix is None:
+            kind, prefix = "add", self.new_prefix(vrf, length)
+            word = command(seq, vrf, prefix, length, nh)
+            self.set(vrf, prefix, length, nh)
+        elif draw < self.add_share + self.modify_share:
+            kind = "modify"
+            word = command(seq, vrf, prefix, length, nh, OP_MODIFY)
+            self.set(vrf, prefix, length, nh)
+        else:
+            kind = "delete"
+            word = command(seq, vrf, prefix, length, 0, OP_DELETE, self.fallback(vrf, prefix, length))
+            self.remove(vrf, prefix, length)
+        self.recent = (self.recent + [(vrf, prefix, length)])[-CHURN_KEY_SPACING:]
+        return kind, vrf, length, word
+
+
+def churn_commands(table, count):
+    plan = ChurnPlan(table)
+    return [plan.pick(seq) for seq in range(count)]
+
+
+def churn_text(commands):
+    lines = ["Churn commands by kind and prefix length", ""]
+    classes = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
+    header = "  kind    " + "".join(f"{f'/{low}' if low == high else f'/{low}-/{high}':>9s}" for low, high in classes)
+    lines.append(header + "    total")
+    for kind in ("add", "modify", "delete"):
+        counts = [
+            sum(1 for name, _, length, _ in commands if name == kind and low <= length <= high)
+            for low, high in classes
+        ]
+        lines.append(f"  {kind:8s}" + "".join(f"{count:9d}" for count in counts) + f"{sum(counts):9d}")
+    lines.append(f"  total   {len(commands):{9 * len(classes) + 9}d}")
+    return "\n".join(lines) + "\n"
 
 
 def histogram_text(table):
@@ -323,6 +451,7 @@ def main():
     parser.add_argument("--routes", type=int, default=ROUTES)
     parser.add_argument("--lookups", type=int, default=LOOKUPS)
     parser.add_argument("--loaded", type=int, help="routes the run sends, where the lookups are drawn from")
+    parser.add_argument("--churn", type=int, default=0, help="churn commands after the load")
     arguments = parser.parse_args()
 
     if arguments.routes > ROUTES or arguments.routes < 4 * NUM_VRF:
@@ -344,7 +473,16 @@ def main():
     with open(arguments.out / "lookups.hex", "w") as lookups:
         for vrf, address in sample_lookups(table[:loaded], arguments.lookups):
             lookups.write(f"{vrf << 32 | address:09x}\n")
-    (arguments.out / "mix.txt").write_text(histogram_text(table))
+    text = histogram_text(table)
+
+    # Churn commands with seq equal to the line number
+    if arguments.churn:
+        commands = churn_commands(table[:loaded], arguments.churn)
+        with open(arguments.out / "churn.hex", "w") as churn:
+            for _, _, _, word in commands:
+                churn.write(f"{word:032x}\n")
+        text += "\n" + churn_text(commands)
+    (arguments.out / "mix.txt").write_text(text)
 
 
 if __name__ == "__main__":

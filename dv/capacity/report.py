@@ -15,9 +15,24 @@ NUM_VRF = 16
 STATUS_NAMES = {0: "ok", 1: "quota", 2: "full", 3: "malformed"}
 LISTED_MISMATCHES = 20
 
+# Sustained update figures of the performance targets
+UPDATE_PERIOD = 4000
+UPDATE_LIMIT = 16000
+LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
+TARGET_CLASS = (16, 24)
+OPCODES = {1: "add", 2: "modify", 3: "delete"}
+
 
 def mask(length):
     return ((1 << length) - 1) << (32 - length) if length else 0
+
+
+def class_name(shortest, longest):
+    return f"len{shortest}" if shortest == longest else f"len{shortest}_{longest}"
+
+
+def length_class(length):
+    return next(bounds for bounds in LENGTH_CLASSES if bounds[0] <= length <= bounds[1])
 
 
 def decode(line):
@@ -48,6 +63,14 @@ class Results:
         self.watchdog = None
         self.stopped = None
         self.ended = False
+        self.churn_start = None
+        self.churn_skipped = False
+        self.churn_statuses = []
+        self.churn_retired = {}
+        self.churn_unretired = []
+        self.churn_ports = {}
+        self.churn_pools = {}
+        self.churn_summary = None
         if not path.is_file():
             self.problems.append(f"no results file {path}")
             return
@@ -92,6 +115,25 @@ class Results:
             self.stopped = int(values[0])
         elif kind == "end":
             self.ended = True
+        elif kind == "churn_start":
+            self.churn_start = tuple(int(value) for value in values[:4])
+        elif kind == "churn_skipped":
+            self.churn_skipped = True
+        elif kind == "churn_status":
+            self.churn_statuses.append(tuple(int(value) for value in values[:5]))
+        elif kind == "churn_retire":
+            command, length, commit, took = (int(value) for value in values[:4])
+            if command in self.churn_retired:
+                raise ValueError("retired twice")
+            self.churn_retired[command] = (length, commit, took)
+        elif kind == "churn_unretired":
+            self.churn_unretired.append(int(values[0]))
+        elif kind == "churn_port":
+            self.churn_ports[int(values[0])] = (int(values[1]), int(values[2]))
+        elif kind == "churn_pool":
+            self.churn_pools[int(values[0])] = (int(values[1]), int(values[2]))
+        elif kind == "sustained-summary":
+            self.churn_summary = dict(field.split("=", 1) for field in values)
         else:
             raise ValueError(kind)
 
@@ -137,6 +179,140 @@ def section(lines, title):
     lines += ["", title, "-" * len(title), ""]
 
 
+def churn_section(lines, results, churn, failures):
+    """Sustained churn figures, checked against the update targets."""
+    if not churn:
+        lines.append("The run sent no churn after the load.")
+        return None
+    if results.churn_skipped:
+        failures.append("the churn was skipped, because the delta buffer did not drain after the load")
+        lines.append("The churn was not run, because the delta buffer did not drain after the load.")
+        return None
+    if results.churn_start is None:
+        failures.append("the churn did not start")
+        lines.append("The churn did not start.")
+        return None
+    count, period, limit, _ = results.churn_start
+    if (count, period, limit) != (churn, UPDATE_PERIOD, UPDATE_LIMIT):
+        failures.append(
+            f"the churn ran {count} commands, one every {period} cycles, with a limit of {limit} cycles, "
+            f"not {churn}, {UPDATE_PERIOD} and {UPDATE_LIMIT}"
+        )
+
+    # Outcomes from the status and retirement lines
+    codes = Counter(code for _, _, _, _, code in results.churn_statuses)
+    refused = [status for status in results.churn_statuses if status[4] != 0]
+    ok = codes.get(0, 0)
+    worst = {}
+    retired = Counter()
+    over = []
+    for command, (length, commit, took) in results.churn_retired.items():
+        bounds = length_class(length)
+        retired[bounds] += 1
+        worst[bounds] = max(worst.get(bounds, 0), took)
+        if bounds == TARGET_CLASS and took > UPDATE_LIMIT:
+            over.append((command, length, commit, took))
+    if len(results.churn_statuses) < churn:
+        failures.append(f"{len(results.churn_statuses)} of {churn} churn statuses came back")
+    if refused:
+        failures.append(f"{len(refused)} of {len(results.churn_statuses)} churn commands refused")
+    if over:
+        failures.append(f"{len(over)} /16 to /24 churn entries retired more than {UPDATE_LIMIT} cycles after commit")
+    if results.churn_unretired:
+        failures.append(f"{len(results.churn_unretired)} churn entries never retired")
+    if len(results.churn_retired) != ok:
+        failures.append(f"{ok} churn commands were ok and {len(results.churn_retired)} retired")
+
+    # The bench's own line must agree with the lines it wrote
+    summary = results.churn_summary
+    expected = {
+        "commands": str(len(results.churn_statuses)),
+        "ok": str(len(results.churn_retired)),
+        "full": str(codes.get(2, 0)),
+        "quota": str(codes.get(1, 0)),
+        "errors": "0",
+    }
+    for bounds in LENGTH_CLASSES:
+        expected[f"worst_{class_name(*bounds)}"] = str(worst[bounds]) if bounds in worst else "none"
+    if summary is None:
+        failures.append("the testbench printed no sustained-summary line")
+        summary = {}
+    else:
+        for name, value in expected.items():
+            if summary.get(name) != value:
+                failures.append(f"sustained-summary {name}={summary.get(name)}, the results give {value}")
+
+    lookups = sum(returned for returned, _ in results.churn_ports.values())
+    cycles = results.cycles.get("churn")
+    rows = [
+        ("commands sent", len(results.churn_statuses)),
+        ("commands in the plan", churn),
+        ("period, cycles", period),
+        ("statuses ok", ok),
+        ("statuses quota", codes.get(1, 0)),
+        ("statuses full", codes.get(2, 0)),
+        ("statuses malformed", codes.get(3, 0)),
+        ("refused commands sent again", summary.get("retried", "-")),
+        ("peak delta occupancy", summary.get("peak_occupancy", "-")),
+        ("cycles of the churn", cycles if cycles is not None else "-"),
+        ("lookup results during the churn", lookups),
+        ("lookups per cycle", f"{lookups / cycles:.3f}" if cycles else "-"),
+        ("entries never retired", len(results.churn_unretired)),
+    ]
+    lines.append(
+        f"After the drain, {churn} commands of the enterprise churn mix went to the loaded table, one every "
+        f"{period} cycles, while every lookup port offered a request in every cycle. Each command is timed from "
+        "its status transfer to the retirement of its delta entry, as the testbench saw it on the delta buffer, "
+        "and a refused command was sent again in the next period in place of a new one."
+    )
+    lines.append("")
+    lines += table_text(("Item", "Value"), rows)
+    lines.append("")
+    lines.append(
+        f"The table below lists the retire time by length class. The target applies to /16 to /24 entries "
+        f"({UPDATE_LIMIT} cycles at most)."
+    )
+    lines.append("")
+    rows = []
+    for bounds in LENGTH_CLASSES:
+        name = f"/{bounds[0]}" if bounds[0] == bounds[1] else f"/{bounds[0]} to /{bounds[1]}"
+        target = UPDATE_LIMIT if bounds == TARGET_CLASS else "-"
+        if bounds not in worst:
+            verdict = "-"
+        elif bounds == TARGET_CLASS:
+            verdict = "met" if worst[bounds] <= UPDATE_LIMIT else "missed"
+        else:
+            verdict = "-"
+        rows.append((name, retired.get(bounds, 0), worst.get(bounds, "none"), target, verdict))
+    lines += table_text(("Length", "Retired", "Worst retire", "Target", "Verdict"), rows)
+    if refused:
+        lines += ["", "Refused churn commands:", ""]
+        rows = [
+            (slot, command, OPCODES.get(opcode, opcode), f"/{length}", STATUS_NAMES.get(code, code))
+            for slot, command, opcode, length, code in refused[:LISTED_MISMATCHES]
+        ]
+        lines += table_text(("Seq", "Command", "Kind", "Length", "Status"), rows)
+    if over:
+        lines += ["", f"/16 to /24 entries over {UPDATE_LIMIT} cycles:", ""]
+        rows = [(command, f"/{length}", commit, took) for command, length, commit, took in over[:LISTED_MISMATCHES]]
+        lines += table_text(("Command", "Length", "Commit cycle", "Retire cycles"), rows)
+    if results.churn_pools:
+        lines += ["", "The table below lists the words in use of each pool after the load and after the churn.", ""]
+        rows = []
+        for pool, name in enumerate(POOLS):
+            before = results.pools.get(pool)
+            after = results.churn_pools.get(pool)
+            rows.append(
+                (
+                    name,
+                    POOL_WORDS[pool] - before[1] if before else "-",
+                    POOL_WORDS[pool] - after[1] if after else "-",
+                )
+            )
+        lines += table_text(("Pool", "After the load", "After the churn"), rows)
+    return " ".join(f"{name}={value}" for name, value in summary.items()) if summary else None
+
+
 def main():
     parser = argparse.ArgumentParser(description="Capacity run check and pool fill report")
     parser.add_argument("--routes", required=True, type=Path)
@@ -147,6 +323,7 @@ def main():
     parser.add_argument("--mix", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--checkers", type=int, choices=(0, 1), default=1)
+    parser.add_argument("--churn", type=int, default=0, help="churn commands the run was to send after the load")
     parser.add_argument(
         "--assertion-pattern",
         required=True,
@@ -202,6 +379,10 @@ def main():
         "once the delta buffer had drained. A command answered full while other holds were pending was sent "
         "again once the delta buffer had drained to half that number."
     )
+    if arguments.churn:
+        lines[-1] += (
+            " After the lookup sample the run sent sustained updates at full lookup load, as described in section 3."
+        )
 
     section(lines, "1. Run")
     rows = [
@@ -268,7 +449,10 @@ def main():
         ("Pool", "Words", "POOL_LIVE", "POOL_FREE", "POOL_CHARGED", "Fill %", "VRF used", "VRF charged"), rows
     )
 
-    section(lines, "3. Usage by VRF")
+    section(lines, "3. Sustained churn")
+    churn_line = churn_section(lines, results, arguments.churn, failures)
+
+    section(lines, "4. Usage by VRF")
     if len(results.usage) != NUM_VRF * len(POOLS):
         failures.append("the POOL_USAGE registers were not all read")
     per_vrf = Counter(route["vrf"] for index, route in enumerate(routes[:count]) if index not in results.refused)
@@ -281,7 +465,7 @@ def main():
     lines.append("")
     lines += table_text(("VRF", "Routes") + POOLS, rows)
 
-    section(lines, "4. Growth")
+    section(lines, "5. Growth")
     if results.growth:
         rows = []
         for answered in sorted(results.growth):
@@ -299,7 +483,7 @@ def main():
     else:
         lines.append("No growth samples were taken.")
 
-    section(lines, "5. Lookup sample")
+    section(lines, "6. Lookup sample")
     tables = build_tables(routes, count, results.refused)
     mismatches = []
     for index, vrf, address, hit, nh, length in results.lookups:
@@ -325,7 +509,7 @@ def main():
         ]
         lines += table_text(("Lookup", "VRF", "Address", "Expected hit/nh/len", "Seen hit/nh/len"), rows)
 
-    section(lines, "6. Refused commands")
+    section(lines, "7. Refused commands")
     if results.refused:
         rows = []
         for index in sorted(results.refused)[:LISTED_MISMATCHES]:
@@ -345,7 +529,7 @@ def main():
     else:
         lines.append("No command was refused.")
 
-    section(lines, "7. Assertion failures")
+    section(lines, "8. Assertion failures")
     if not arguments.checkers:
         lines.append("The bound checkers were not compiled into this run.")
     elif assertion_failures:
@@ -358,12 +542,14 @@ def main():
     else:
         lines.append("No assertion failed.")
 
-    section(lines, "8. Verdict")
+    section(lines, "9. Verdict")
     fits = results.ended and statuses[0] == count == len(routes) and not results.refused
     if fits:
         lines.append(f"All {count} routes of the mix fit the default pools and every status was ok.")
     else:
         lines.append(f"The run does not show that all {len(routes)} routes of the mix fit the default pools.")
+    if churn_line:
+        lines += ["", f"Sustained churn: {churn_line}"]
     if failures:
         lines += ["", "The run failed these checks:", ""]
         lines += [f"* {failure}" for failure in failures]
@@ -373,6 +559,8 @@ def main():
     lines += ["", "Mix", "---", "", arguments.mix.read_text() if arguments.mix.is_file() else "no mix summary"]
     arguments.out.write_text("\n".join(lines) + "\n")
     print(f"capacity: report in {arguments.out}")
+    if churn_line:
+        print(f"capacity: sustained-summary {churn_line}")
     for failure in failures:
         print(f"capacity: {failure}")
     sys.exit(1 if failures else 0)

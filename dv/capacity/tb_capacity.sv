@@ -8,6 +8,7 @@ module tb;
 
   localparam int unsigned MAX_ROUTES = 65536;
   localparam int unsigned MAX_LOOKUPS = 65536;
+  localparam int unsigned MAX_CHURN = 4096;
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_VRF = 16;
   localparam int unsigned NUM_POOLS = 5;
@@ -16,6 +17,9 @@ module tb;
   localparam int unsigned PROGRESS_STEP = 4096;
   localparam int unsigned RECLAIM_CYCLES = 1024;
   localparam int unsigned RETRY_LIMIT = 64;
+  localparam int unsigned NUM_CLASSES = 5;
+  localparam int unsigned TARGET_CLASS = 3;
+  localparam int unsigned LISTED_ERRORS = 20;
 
   // ---------------------------------------------------------------------------
   // Register offsets
@@ -123,6 +127,39 @@ module tb;
   int unsigned         error_limit;
   bit                  trace;
 
+  // Churn after the load
+  typedef struct {
+    int unsigned command;
+    int unsigned length;
+    logic [3:0]  vrf;
+    logic [31:0] prefix;
+    longint      commit;
+  } pending_t;
+
+  logic        [127:0] churn                [  MAX_CHURN];
+  string               churn_file;
+  int unsigned         churn_count = 0;
+  int unsigned         churn_period;
+  int unsigned         retire_limit;
+  int unsigned         churn_drain_cycles;
+  bit                  churning = 1'b0;
+  bit                  churn_lookups = 1'b0;
+  bit                  churn_polling = 1'b0;
+  int unsigned         churn_sent = 0;
+  int unsigned         churn_retried = 0;
+  int unsigned         churn_codes          [          4];
+  int unsigned         churn_ok = 0;
+  int unsigned         churn_over = 0;
+  int unsigned         churn_peak = 0;
+  longint              churn_worst          [NUM_CLASSES];
+  int unsigned         churn_issued         [  NUM_PORTS];
+  int unsigned         churn_returned       [  NUM_PORTS];
+  longint              churn_stalls         [  NUM_PORTS];
+  pending_t            churn_pending        [          $];
+  int unsigned         slot_command         [  MAX_CHURN];
+  bit                  slot_answered        [  MAX_CHURN];
+  logic        [  2:0] slot_code            [  MAX_CHURN];
+
   int                  passed = 0;
   int                  failed = 0;
 
@@ -184,6 +221,23 @@ module tb;
     apb_penable <= 1'b0;
   endtask
 
+  task automatic apb_write(input logic [15:0] address, input logic [31:0] data);
+    @(negedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b1;
+    apb_paddr   <= address;
+    apb_pwdata  <= data;
+    @(negedge clk);
+    apb_penable <= 1'b1;
+    do @(posedge clk); while (!apb_pready);
+    if (apb_pslverr) fail($sformatf("APB write of 0x%04h answered with an error", address));
+    @(negedge clk);
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Command stream
   // ---------------------------------------------------------------------------
@@ -191,11 +245,11 @@ module tb;
   int unsigned sent = 0;
   int unsigned answered = 0;
   int unsigned outstanding_total = 0;
-  int unsigned outstanding           [NUM_VRF];
-  int unsigned status_count          [      4];
+  int unsigned outstanding           [   NUM_VRF];
+  int unsigned status_count          [         4];
   int unsigned delta_occupancy = 0;
   int unsigned full_retries = 0;
-  int unsigned retry_queue           [$];
+  int unsigned retry_queue           [         $];
   int unsigned tries                 [MAX_ROUTES];
   bit          sent_alone            [MAX_ROUTES];
   bit          loading = 1'b0;
@@ -222,13 +276,15 @@ module tb;
   always @(posedge clk) begin
     automatic int unsigned index;
     automatic logic [2:0] code;
-    if (cmd_tvalid && cmd_tready) begin
+    if (churning) begin
+      churn_handshakes();
+    end else if (cmd_tvalid && cmd_tready) begin
       if (trace) $display("capacity: command seq %0d sent at cycle %0d", cmd_tdata[31:16], cycle);
       outstanding[route_vrf(int'(cmd_tdata[31:16]))]++;
       outstanding_total++;
       sent++;
     end
-    if (sts_tvalid) begin
+    if (sts_tvalid && !churning) begin
       index = sts_tdata[15:0];
       code  = sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
       status_count[code]++;
@@ -340,7 +396,13 @@ module tb;
     automatic int unsigned index;
     for (int port = 0; port < NUM_PORTS; port++) begin
       lookup_credit_return[port] <= lookup_rsp_valid[port];
-      if (lookup_rsp_valid[port]) begin
+      if (lookup_rsp_valid[port] && churning) begin
+        if (lookup_rsp_tag[port] != 8'(churn_returned[port]))
+          fail($sformatf("port %0d churn result %0d carries tag %0d", port, churn_returned[port], lookup_rsp_tag[port]
+               ));
+        churn_returned[port]++;
+        last_progress <= cycle;
+      end else if (lookup_rsp_valid[port]) begin
         index = lookup_index(port, lookups_returned[port]);
         if (lookup_rsp_tag[port] != 8'(lookups_returned[port]))
           fail($sformatf("port %0d result %0d carries tag %0d", port, lookups_returned[port], lookup_rsp_tag[port]));
@@ -364,6 +426,280 @@ module tb;
     end
     @(negedge clk);
     lookup_req_valid[port] <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sustained churn
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned length_class(input int unsigned length);
+    if (length == 0) return 0;
+    if (length <= 9) return 1;
+    if (length <= 15) return 2;
+    if (length <= 24) return 3;
+    return 4;
+  endfunction
+
+  function automatic string class_name(input int unsigned index);
+    case (index)
+      0: return "len0";
+      1: return "len1_9";
+      2: return "len10_15";
+      3: return "len16_24";
+      default: return "len25_32";
+    endcase
+  endfunction
+
+  function automatic string churn_key(input logic [127:0] word);
+    return $sformatf("VRF %0d %0d.%0d.%0d.%0d/%0d", word[7:4], word[63:56], word[55:48], word[47:40], word[39:32],
+                     word[13:8]);
+  endfunction
+
+  function automatic void churn_error(input string message);
+    churn_over++;
+    if (churn_over <= LISTED_ERRORS) $display("capacity: error: %s", message);
+  endfunction
+
+  // One command in flight, so the seq is the slot and the status needs no lookup
+  function automatic void churn_handshakes();
+    int unsigned slot;
+    logic [127:0] word;
+    string key;
+    if (sts_tvalid) begin
+      slot = sts_tdata[15:0];
+      if (slot >= churn_sent || slot_answered[slot]) begin
+        churn_error($sformatf("churn status for seq %0d that has no command outstanding", slot));
+      end else begin
+        word                = churn[slot_command[slot]];
+        slot_answered[slot] = 1'b1;
+        slot_code[slot]     = sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
+        churn_codes[slot_code[slot]]++;
+        $fdisplay(results, "churn_status %0d %0d %0d %0d %0d", slot, slot_command[slot], word[3:0], word[13:8],
+                  slot_code[slot]);
+        if (slot_code[slot] == 3'd0) begin
+          churn_pending.push_back(pending_t'{slot_command[slot], word[13:8], word[7:4], word[63:32], cycle});
+        end else begin
+          key = churn_key(word);
+          churn_error($sformatf("churn command %0d (%s) refused, code %0d", slot_command[slot], key, slot_code[slot]));
+        end
+      end
+      last_progress = cycle;
+    end
+  endfunction
+
+  // Retirements are watched on the delta buffer itself, because the MERGES counter does not name
+  // the entry. The key is registered one cycle after the merge engine's request, so the request
+  // cycle is the cycle before the one seen here.
+  always @(negedge clk) begin
+    automatic logic [3:0] vrf;
+    automatic logic [31:0] prefix;
+    automatic int unsigned length;
+    automatic int position;
+    automatic longint took;
+    if (churning && u_dut.u_core.u_delta_buf.retire_q) begin
+      vrf      = u_dut.u_core.u_delta_buf.retire_key_q.vrf;
+      prefix   = u_dut.u_core.u_delta_buf.retire_key_q.prefix;
+      length   = u_dut.u_core.u_delta_buf.retire_key_q.len;
+      position = -1;
+      foreach (churn_pending[index]) begin
+        if (position < 0 && churn_pending[index].vrf == vrf && churn_pending[index].prefix == prefix &&
+            churn_pending[index].length == length)
+          position = index;
+      end
+      if (position < 0) begin
+        churn_error(
+            $sformatf(
+            "retirement of VRF %0d 0x%08h/%0d at cycle %0d with no command pending", vrf, prefix, length, cycle - 1));
+      end else begin
+        took = cycle - 1 - churn_pending[position].commit;
+        churn_ok++;
+        if (took > churn_worst[length_class(length)]) churn_worst[length_class(length)] = took;
+        $fdisplay(results, "churn_retire %0d %0d %0d %0d", churn_pending[position].command, length,
+                  churn_pending[position].commit, took);
+        if (length_class(length) == TARGET_CLASS && took > retire_limit)
+          churn_error($sformatf(
+                      "churn command %0d (VRF %0d 0x%08h/%0d) retired %0d cycles after its commit, over %0d",
+                      churn_pending[position].command,
+                      vrf,
+                      prefix,
+                      length,
+                      took,
+                      retire_limit
+                      ));
+        churn_pending.delete(position);
+      end
+    end
+  end
+
+  // Every port offers a request in every cycle
+  task automatic saturate_port(input int port);
+    int unsigned order = 0;
+    while (churn_lookups && churning) begin
+      @(negedge clk);
+      lookup_req_valid[port] <= 1'b1;
+      lookup_req_vrf[port]   <= lookups[(order*NUM_PORTS+port)%lookup_count][35:32];
+      lookup_req_addr[port]  <= lookups[(order*NUM_PORTS+port)%lookup_count][31:0];
+      lookup_req_tag[port]   <= 8'(order);
+      @(posedge clk);
+      while (!lookup_req_ready[port]) begin
+        churn_stalls[port]++;
+        @(posedge clk);
+      end
+      churn_issued[port]++;
+      order++;
+    end
+    @(negedge clk);
+    lookup_req_valid[port] <= 1'b0;
+  endtask
+
+  task automatic poll_churn_occupancy();
+    logic [31:0] value;
+    while (churn_polling) begin
+      apb_read(REG_DELTA_OCC, value);
+      if (value[8:0] > churn_peak) churn_peak = value[8:0];
+    end
+  endtask
+
+  task automatic send_churn(input int unsigned index);
+    int unsigned slot = churn_sent;
+    logic [127:0] word = churn[index];
+    longint sent_cycle;
+    slot_command[slot]  = index;
+    slot_answered[slot] = 1'b0;
+    word[31:16]         = 16'(slot);
+    @(negedge clk);
+    cmd_tvalid <= 1'b1;
+    cmd_tdata  <= word;
+    do @(posedge clk); while (!cmd_tready);
+    churn_sent++;
+    sent_cycle = cycle;
+    @(negedge clk);
+    cmd_tvalid <= 1'b0;
+    while (!slot_answered[slot] && cycle - sent_cycle < churn_period) @(negedge clk);
+    if (!slot_answered[slot]) begin
+      churn_error(
+          $sformatf(
+          "churn command %0d (%s) has no status %0d cycles after it was sent", index, churn_key(word), churn_period));
+      slot_answered[slot] = 1'b1;
+      slot_code[slot]     = 3'd7;
+    end
+  endtask
+
+  // A refused command is sent again in the next period in place of a new one, because the
+  // fallbacks of the later deletes count on it
+  task automatic run_churn();
+    longint slot_start;
+    longint begin_cycle;
+    longint drain_start;
+    int unsigned index = 0;
+    logic [31:0] value;
+    logic [31:0] peak;
+
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) churn_worst[class_index] = -1;
+    apb_write(REG_DELTA_PEAK, 32'd0);
+    churning      = 1'b1;
+    churn_lookups = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      fork
+        saturate_port(port_number);
+      join_none
+    end
+    repeat (300) @(negedge clk);
+
+    churn_polling = 1'b1;
+    begin_cycle   = cycle;
+    fork
+      poll_churn_occupancy();
+      begin
+        while (churn_sent < churn_count && index < churn_count) begin
+          slot_start = cycle;
+          send_churn(index);
+          if (slot_code[churn_sent-1] == 3'd0) index++;
+          else churn_retried++;
+          if (churn_sent % 50 == 0)
+            $display(
+                "capacity: %0d churn commands sent at cycle %0d, delta occupancy peak %0d",
+                churn_sent,
+                cycle,
+                churn_peak
+            );
+          while (cycle - slot_start < churn_period) @(negedge clk);
+        end
+        $fdisplay(results, "cycles churn %0d", cycle - begin_cycle);
+
+        drain_start = cycle;
+        while (churn_pending.size() != 0 && cycle - drain_start < churn_drain_cycles) @(negedge clk);
+        churn_polling = 1'b0;
+      end
+    join
+    churn_lookups = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      wait (churn_returned[port_number] == churn_issued[port_number]);
+    end
+    repeat (64) @(negedge clk);
+    apb_read(REG_DELTA_OCC, value);
+    apb_read(REG_DELTA_PEAK, peak);
+    churning = 1'b0;
+
+    foreach (churn_pending[position]) begin
+      churn_error($sformatf(
+                  "churn command %0d (VRF %0d 0x%08h/%0d) committed at cycle %0d never retired",
+                  churn_pending[position].command,
+                  churn_pending[position].vrf,
+                  churn_pending[position].prefix,
+                  churn_pending[position].length,
+                  churn_pending[position].commit
+                  ));
+      $fdisplay(results, "churn_unretired %0d", churn_pending[position].command);
+    end
+    if (value[8:0] != 0) churn_error($sformatf("delta buffer holds %0d entries after the churn", value[8:0]));
+    if (peak[8:0] < churn_peak)
+      churn_error($sformatf("DELTA_PEAK reads %0d, DELTA_OCC was seen at %0d", peak[8:0], churn_peak));
+    if (peak[8:0] > churn_peak) churn_peak = peak[8:0];
+    report_churn(cycle - begin_cycle);
+
+    // Fill after the churn
+    repeat (RECLAIM_CYCLES) @(negedge clk);
+    for (int pool = 0; pool < NUM_POOLS; pool++) begin
+      logic [31:0] live;
+      logic [31:0] free;
+      apb_read(REG_POOL_LIVE + 16'(4 * pool), live);
+      apb_read(REG_POOL_FREE + 16'(4 * pool), free);
+      $fdisplay(results, "churn_pool %0d %0d %0d", pool, live[16:0], free[16:0]);
+    end
+  endtask
+
+  task automatic report_churn(input longint span);
+    string  line;
+    longint lookups_total = 0;
+    longint stalls_total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      lookups_total += churn_returned[port];
+      stalls_total += churn_stalls[port];
+      $fdisplay(results, "churn_port %0d %0d %0d", port, churn_returned[port], churn_stalls[port]);
+    end
+    line = $sformatf(
+        "commands=%0d cycles=%0d ok=%0d full=%0d quota=%0d malformed=%0d retried=%0d peak_occupancy=%0d",
+        churn_sent,
+        span,
+        churn_ok,
+        churn_codes[2],
+        churn_codes[1],
+        churn_codes[3],
+        churn_retried,
+        churn_peak
+    );
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (churn_worst[class_index] < 0) line = {line, $sformatf(" worst_%s=none", class_name(class_index))};
+      else line = {line, $sformatf(" worst_%s=%0d", class_name(class_index), churn_worst[class_index])};
+    end
+    line = {line, $sformatf(" lookups=%0d stalls=%0d errors=%0d", lookups_total, stalls_total, churn_over)};
+    $display("sustained-summary %s", line);
+    $fdisplay(results, "sustained-summary %s", line);
+    check(churn_over == 0, $sformatf(
+          "%0d churn errors (refusals, retire times over %0d, unretired entries)", churn_over, retire_limit));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -402,6 +738,7 @@ module tb;
     logic   [31:0] ok_count;
     logic   [31:0] merges;
     longint        drain_start;
+    bit            drained;
 
     if (!$value$plusargs("routes=%s", routes_file)) $fatal(1, "capacity: +routes= is missing");
     if (!$value$plusargs("lookups=%s", lookups_file)) $fatal(1, "capacity: +lookups= is missing");
@@ -412,13 +749,24 @@ module tb;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000_000;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 2_000_000;
     if (!$value$plusargs("errors=%d", error_limit)) error_limit = 20;
+    if ($value$plusargs("churn=%s", churn_file) && !$value$plusargs("churn_count=%d", churn_count)) churn_count = 300;
+    if (!$value$plusargs("period=%d", churn_period)) churn_period = 4000;
+    if (!$value$plusargs("retire_limit=%d", retire_limit)) retire_limit = 16000;
+    if (!$value$plusargs("churn_drain=%d", churn_drain_cycles)) churn_drain_cycles = 400_000;
     trace = $test$plusargs("trace");
-    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS) $fatal(1, "capacity: counts above the arrays");
+    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count > MAX_CHURN)
+      $fatal(1, "capacity: counts above the arrays");
 
     for (int index = 0; index < MAX_ROUTES; index++) routes[index] = 'x;
     for (int index = 0; index < MAX_LOOKUPS; index++) lookups[index] = 'x;
     $readmemh(routes_file, routes, 0, route_count - 1);
     $readmemh(lookups_file, lookups, 0, lookup_count - 1);
+    if (churn_count != 0) begin
+      for (int index = 0; index < MAX_CHURN; index++) churn[index] = 'x;
+      $readmemh(churn_file, churn, 0, churn_count - 1);
+      for (int index = 0; index < churn_count; index++)
+      if ($isunknown(churn[index])) $fatal(1, "capacity: %s has fewer than %0d commands", churn_file, churn_count);
+    end
     for (int index = 0; index < route_count; index++)
     if ($isunknown(routes[index])) $fatal(1, "capacity: %s has fewer than %0d routes", routes_file, route_count);
     for (int index = 0; index < lookup_count; index++)
@@ -469,7 +817,8 @@ module tb;
       last_progress = cycle;
     end while (value[8:0] != 0 && cycle - drain_start < stall_cycles);
     $fdisplay(results, "cycles drain %0d", cycle - drain_start);
-    check(value[8:0] == 0, $sformatf("delta buffer holds %0d entries after the drain", value[8:0]));
+    drained = value[8:0] == 0;
+    check(drained, $sformatf("delta buffer holds %0d entries after the drain", value[8:0]));
 
     // Replaced blocks return to the free lists some cycles after the last retirement
     repeat (RECLAIM_CYCLES) @(negedge clk);
@@ -499,6 +848,18 @@ module tb;
       wait (lookups_returned[port_number] == port_share(port_number));
     end
     check(1'b1, "lookup sample returned");
+
+    // Sustained churn on the loaded table
+    if (churn_count != 0 && drained) begin
+      $fdisplay(results, "churn_start %0d %0d %0d %0d", churn_count, churn_period, retire_limit, cycle);
+      $display("capacity: churn of %0d commands, one every %0d cycles, from cycle %0d", churn_count, churn_period,
+               cycle);
+      last_progress = cycle;
+      run_churn();
+    end else if (churn_count != 0) begin
+      $display("capacity: churn skipped, because the delta buffer did not drain after the load");
+      $fdisplay(results, "churn_skipped");
+    end
 
     $fdisplay(results, "cycles total %0d", cycle);
     $fdisplay(results, "end");
