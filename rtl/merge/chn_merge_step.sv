@@ -139,6 +139,18 @@ module chn_merge_step
     step_alloc_req.mode       = (hold_left_q[step_alloc_req.pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
   end
 
+  // Word that refers to a block of the node: the parent leaf word for a chunk,
+  // the group word or the chunk's own words for a leaf segment
+  ram_e lent_ref_ram;
+
+  always_comb begin
+    if (node.alloc_chunk) begin
+      lent_ref_ram = (node.level == LEVEL_2) ? RAM_LF1 : RAM_LF2;
+    end else begin
+      lent_ref_ram = (node.level == LEVEL_1) ? RAM_G1 : node.chunk_ram;
+    end
+  end
+
   // ===========================================================================
   // Hold refill and release
   // ===========================================================================
@@ -266,13 +278,7 @@ module chn_merge_step
               addr: alloc_merge_rsp_addr,
               size_class: step_alloc_req.size_class,
               words: node.alloc_chunk ? POS_COUNT_W'(node.new_chunk_words) : node.new_words,
-              ref_ram:
-              node.alloc_chunk
-              ?
-              ((node.level == LEVEL_2) ? RAM_LF1 : RAM_LF2)
-              : (
-              (node.level == LEVEL_1) ? RAM_G1 : node.chunk_ram
-              ),
+              ref_ram: lent_ref_ram,
               ref_addr: (!node.alloc_chunk && (node.level == LEVEL_1)) ? node.group_addr : '0,
               ref_lane: '0,
               ref_dense: node.new_dense
