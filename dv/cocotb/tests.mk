@@ -14,3 +14,12 @@ COCOTB_TESTS_lpm4 := test_init_registers test_small_table test_churn test_comman
 COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_default_route_under_load \
                      test_reset_mid_traffic test_reset_first_cycle test_rpf_modes test_lookup_share \
                      test_fairness test_rpf_table_init
+
+# Long runs left out of the coverage runs, which repeat the suite on another
+# simulator. They still run in the test target. Shorter tests reach the same
+# lines: test_long_over_chunks (lpm4) and the protocol cases for group steps,
+# test_pool_reserve_lf1 for the reserve, test_churn for churn.
+COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
+                      test_pool_fragment test_pool_reserve_lf3
+COVERAGE_SKIP_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
+                      test_long_over_chunks
