@@ -52,13 +52,18 @@ cocotb-rpf2: $(COCOTB_DIR)/rpf2/results.xml
 
 comma := ,
 
+# The runs named in COCOTB_SLOW_<build> start first, so the longest runs
+# overlap the rest of the suite
+cocotb_order = $(foreach test,$(COCOTB_SLOW_$(1)),$(filter $(test),$(COCOTB_TESTS_$(1)))) \
+               $(filter-out $(COCOTB_SLOW_$(1)),$(COCOTB_TESTS_$(1)))
+
 # $(1) build
 define cocotb_build
 $(COCOTB_DIR)/$(1)/results.xml: FORCE
 	@rm -rf $(COCOTB_DIR)/$(1)
 	@mkdir -p $(COCOTB_DIR)/$(1)
 	@$$(MAKE) --no-print-directory -k -j$(NPROC) \
-	  $(foreach test,$(COCOTB_TESTS_$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
+	  $(foreach test,$(call cocotb_order,$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
 	  $(foreach test,$(COCOTB_RANDOM_INIT_TESTS),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
 	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
 	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/$(1)/$(test)/results.xml) \

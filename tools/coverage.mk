@@ -29,7 +29,7 @@ COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
 # COVERAGE_SKIP_<build>, set with the test lists, names long runs left out here
 COVERAGE_COCOTB_RUNS := $(foreach build,lpm4 rpf2,$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
-                          $(COCOTB_TESTS_$(build))),cocotb/$(build)/$(test)))
+                          $(call cocotb_order,$(build))),cocotb/$(build)/$(test)))
 COVERAGE_UNIT_RUNS   := $(COVERAGE_UNITS:%=unit/%)
 COVERAGE_RUNS        := $(COVERAGE_COCOTB_RUNS) $(COVERAGE_UNIT_RUNS)
 COVERAGE_RUN_DATA    := $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%/coverage.dat)
