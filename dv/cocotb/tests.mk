@@ -23,3 +23,9 @@ COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_i
                       test_pool_fragment test_pool_reserve_lf3
 COVERAGE_SKIP_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
                       test_long_over_chunks
+
+# Runs that take longest, started first
+COCOTB_SLOW_lpm4 := test_sustained_churn test_pool_limit_full test_long_with_vrf_burst test_short_prefix_latency \
+                    test_pool_reserve_lf3 test_pool_fragment test_pool_near_limits test_churn \
+                    test_pool_reserve_lf1 test_long_over_chunks test_short_route_quota
+COCOTB_SLOW_rpf2 := test_sustained_churn test_long_with_vrf_burst test_long_over_chunks test_churn
