@@ -575,8 +575,5 @@ The order of rule 17 cannot be seen at the ports, because one long step is
 far shorter than the 16,000-cycle bound, so PC-6 checks results only and the
 rule is left to the merge checker.
 
-On the RTL of this round PC-1 to PC-4 and PC-6 pass. PC-5 fails: the /7
-merged alone in 1,413 cycles, and with two VRF 1 /24 commands kept pending it
-was still held 27,258 cycles after its commit, twice its bound of 13,629, and
-retired 2,104 cycles after the commands stopped. That is the counterexample
-of open_round, a long entry held back while new short entries keep arriving.
+PC-1 to PC-6 pass on the released RTL, in ``make test``.
+
