@@ -621,7 +621,9 @@ async def near_limits(dut, commands=900, window=6, checkpoint=150):
             opcode = OP_MODIFY if key in env.table.active() and generator.random() < 0.5 else OP_ADD
             sets.append(await env.send(make_command(opcode, *key, nh), expect=DECIDED, wait=False))
         else:
-            await env.send(delete(*key), expect=(CODE_OK,), wait=False)
+            # A delete is never refused for memory, but its VRF's queue of 4 can be
+            # full with six commands in flight (interface specification, section 5.4)
+            await env.send(delete(*key), expect=OK_OR_FULL, wait=False)
         await env.cycles(generator.randrange(0, 40))
 
         if index % checkpoint == checkpoint - 1:
