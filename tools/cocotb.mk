@@ -18,8 +18,16 @@ COCOTB_LIBPYTHON  := $(shell cocotb-config --libpython 2>/dev/null)
 COCOTB_ENTRY      := $(shell cd / && $(COCOTB_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
 COCOTB_SEED       ?= 1
 COCOTB_TIMEOUT    ?= 3600
-COCOTB_RANDOM_STATE ?= --two-state=random:7 --two-state-module chn_lpm_core
-COCOTB_PARAMS     := $(REDUCED_PARAMS)
+COCOTB_RANDOM_SEEDS ?= --two-state=random:7
+
+# Builds of the suite, each with its parameters, its core for a random start
+# state and its runs from that state. Further blocks add theirs in their own
+# test lists.
+COCOTB_BUILDS          := lpm4 rpf2
+COCOTB_PARAMS_lpm4     := $(REDUCED_PARAMS)
+COCOTB_PARAMS_rpf2     := $(REDUCED_PARAMS)
+COCOTB_CORE_lpm4       := chn_lpm_core
+COCOTB_CORE_rpf2       := chn_lpm_core
 
 # Test lists and test modules of each build live with the testbench
 COCOTB_MODULES_lpm4 := test_lpm4
@@ -27,7 +35,8 @@ COCOTB_MODULES_rpf2 := test_rpf2
 include $(sort $(wildcard dv/cocotb/tests*.mk))
 
 # Tests run again from a random start state of every flop and memory
-COCOTB_RANDOM_INIT_TESTS := test_small_table test_reset_first_cycle
+COCOTB_RANDOM_INIT_lpm4 := test_small_table test_reset_first_cycle
+COCOTB_RANDOM_INIT_rpf2 := test_small_table test_reset_first_cycle
 
 COCOTB_FILES_lpm4 := -f rtl/lpm4.f -f rtl/sim.f
 COCOTB_FILES_rpf2 := -f rtl/rpf2.f -f rtl/sim.f
@@ -37,14 +46,13 @@ COCOTB_ENV = COCOTB_TOPLEVEL=chn_$(1)_top COCOTB_TEST_MODULES=$(subst $(eval) ,$
              PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' \
              PYTHONPATH=dv/cocotb:dv/model:dv/tests/cases PYTHONDONTWRITEBYTECODE=1 CHN_BUILD=$(1)
 
-COCOTB_RESULTS  += $(COCOTB_DIR)/lpm4/results.xml $(COCOTB_DIR)/rpf2/results.xml
+COCOTB_RESULTS  += $(COCOTB_BUILDS:%=$(COCOTB_DIR)/%/results.xml)
 
-.PHONY: cocotb cocotb-lpm4 cocotb-rpf2 cocotb-verilator-lpm4 cocotb-verilator-rpf2
+.PHONY: cocotb $(COCOTB_BUILDS:%=cocotb-%) $(COCOTB_BUILDS:%=cocotb-verilator-%)
 
-cocotb: cocotb-lpm4 cocotb-rpf2
+cocotb: $(COCOTB_BUILDS:%=cocotb-%)
 
-cocotb-lpm4: $(COCOTB_DIR)/lpm4/results.xml
-cocotb-rpf2: $(COCOTB_DIR)/rpf2/results.xml
+$(foreach build,$(COCOTB_BUILDS),$(eval cocotb-$(build): $(COCOTB_DIR)/$(build)/results.xml))
 
 # -----------------------------------------------------------------------------
 # Simulator runs
@@ -64,29 +72,29 @@ $(COCOTB_DIR)/$(1)/results.xml: FORCE
 	@mkdir -p $(COCOTB_DIR)/$(1)
 	@$$(MAKE) --no-print-directory -k -j$(NPROC) \
 	  $(foreach test,$(call cocotb_order,$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
-	  $(foreach test,$(COCOTB_RANDOM_INIT_TESTS),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
+	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
 	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
 	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
-	  $(foreach test,$(COCOTB_RANDOM_INIT_TESTS),$(test)[random_init]=$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml)
+	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(test)[random_init]=$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml)
 
 $(COCOTB_DIR)/$(1)/random_init/%/results.xml: FORCE
 	@mkdir -p $$(@D)
 	@echo "cocotb: $(1) $$* from a random start state"
 	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
-	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS)) \
-	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) $(COCOTB_RANDOM_STATE) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
+	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) $(COCOTB_RANDOM_SEEDS) --two-state-module $(COCOTB_CORE_$(1)) \
 	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
 
 $(COCOTB_DIR)/$(1)/%/results.xml: FORCE
 	@mkdir -p $$(@D)
 	@echo "cocotb: $(1) $$*"
 	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
-	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS)) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) \
 	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
 endef
 
-$(foreach build,lpm4 rpf2,$(eval $(call cocotb_build,$(build))))
+$(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_build,$(build))))
 
 # -----------------------------------------------------------------------------
 # Verilator runs for line and branch coverage
@@ -102,7 +110,7 @@ $(COCOTB_DIR)/verilator_$(1)/model/Vtop: $(wildcard rtl/*/*.sv) $(wildcard rtl/*
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	$(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top $(COCOTB_VERILATOR_ARGS) \
-	  $(addprefix -G,$(COCOTB_PARAMS)) $(COCOTB_FILES_$(1)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  $(addprefix -G,$(COCOTB_PARAMS_$(1))) $(COCOTB_FILES_$(1)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  > $$(@D)/verilate.log 2>&1 || { tail -30 $$(@D)/verilate.log; exit 1; }
 	$(MAKE) --no-print-directory -j$(NPROC) -C $$(@D) -f Vtop.mk > $$(@D)/compile.log 2>&1 \
 	  || { tail -30 $$(@D)/compile.log; exit 1; }
@@ -119,4 +127,4 @@ cocotb-verilator-$(1): $(foreach test,$(COCOTB_TESTS_$(1)),$(COCOTB_DIR)/verilat
 	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/verilator_$(1)/$(test)/results.xml)
 endef
 
-$(foreach build,lpm4 rpf2,$(eval $(call cocotb_verilator,$(build))))
+$(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_verilator,$(build))))

@@ -55,7 +55,7 @@ $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) model"
 	@$(VERILATOR) -cc --exe --build -j $(COVERAGE_BUILD_JOBS) -Mdir $$(@D) --top-module chn_$(1)_top \
-	  $(COCOTB_VERILATOR_ARGS) $(addprefix -G,$(COCOTB_PARAMS)) $(COCOTB_FILES_$(1)) \
+	  $(COCOTB_VERILATOR_ARGS) $(addprefix -G,$(COCOTB_PARAMS_$(1))) $(COCOTB_FILES_$(1)) \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
 
