@@ -28,7 +28,7 @@ COVERAGE_BUILD_JOBS ?= 4
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
 # COVERAGE_SKIP_<build>, set with the test lists, names long runs left out here
-COVERAGE_COCOTB_RUNS := $(foreach build,lpm4 rpf2,$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
+COVERAGE_COCOTB_RUNS := $(foreach build,$(COCOTB_BUILDS),$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
                           $(call cocotb_order,$(build))),cocotb/$(build)/$(test)))
 COVERAGE_UNIT_RUNS   := $(COVERAGE_UNITS:%=unit/%)
 COVERAGE_RUNS        := $(COVERAGE_COCOTB_RUNS) $(COVERAGE_UNIT_RUNS)
@@ -70,7 +70,7 @@ $(COVERAGE_DIR)/cocotb/$(1)/%/coverage.dat: $(COVERAGE_DIR)/cocotb/$(1)/model/Vt
 	@test -f $$@ || { echo "coverage: $(1) $$* wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
 endef
 
-$(foreach build,lpm4 rpf2,$(eval $(call coverage_cocotb,$(build))))
+$(foreach build,$(COCOTB_BUILDS),$(eval $(call coverage_cocotb,$(build))))
 
 # -----------------------------------------------------------------------------
 # Unit benches
@@ -101,7 +101,7 @@ $(foreach unit,$(COVERAGE_UNITS),$(eval $(call coverage_unit,$(unit))))
 # Merge and report
 # -----------------------------------------------------------------------------
 
-coverage-models: $(foreach build,lpm4 rpf2,$(COVERAGE_DIR)/cocotb/$(build)/model/Vtop) \
+coverage-models: $(foreach build,$(COCOTB_BUILDS),$(COVERAGE_DIR)/cocotb/$(build)/model/Vtop) \
                  $(foreach unit,$(COVERAGE_UNITS),$(COVERAGE_DIR)/unit/$(unit)/model/Vtb)
 
 coverage-runs: $(COVERAGE_ORDER:%=$(COVERAGE_DIR)/%/coverage.dat)
