@@ -231,7 +231,9 @@ any queue holds a request. Its modules are listed below.
      - running entry, long-entry context, take, resume, suspend and retire,
        hold accounting, allocation requests, relocation records
    * - ``chn_merge_seq``
-     - walk, load, rebuild, allocate, write, commit, free, step end
+     - walk, load, rebuild, link into the parent, step end
+   * - ``chn_merge_commit``
+     - allocate, write, commit barrier and commit, free of replaced blocks
    * - ``chn_merge_access``
      - request queue pushes, builder streams and new node words of the
        sequencer

@@ -71,7 +71,7 @@ module chn_merge_seq
   // States
   // ===========================================================================
 
-  typedef enum logic [4:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_GROUP_START,
     ST_LOAD_HEADER,
@@ -81,15 +81,8 @@ module chn_merge_seq
     ST_BUILD,
     ST_BUILD_WAIT,
     ST_DECIDE,
-    ST_ALLOC,
-    ST_ALLOC_WAIT,
-    ST_WRITE,
+    ST_STORE,
     ST_PARENT,
-    ST_BARRIER,
-    ST_COMMIT,
-    ST_COMMIT_WAIT,
-    ST_FREE,
-    ST_NEXT,
     ST_DONE,
     ST_QUIET,
     ST_RELOC,
@@ -120,22 +113,16 @@ module chn_merge_seq
   logic         [    POOL_ADDR_W-1:0]                  walk_addr_q;
   logic         [                1:0]                  walk_lane_q;
 
-  // Transfer counters
+  // Load counters
   logic         [    POS_COUNT_W-1:0]                  push_count_q;
   logic         [    POS_COUNT_W-1:0]                  rsp_count_q;
-  logic         [                2:0]                  chunk_count_q;
   logic                                                cover_done_q;
-  logic                                                alloc_chunk_q;
-  logic         [    POOL_ADDR_W-1:0]                  segment_new_q;
-  logic         [    POOL_ADDR_W-1:0]                  chunk_new_q;
 
-  // Commit and staged frees
-  ram_e                                                commit_ram_q;
-  logic         [    POOL_ADDR_W-1:0]                  commit_addr_q;
-  logic         [     RAM_DATA_W-1:0]                  commit_data_q;
-  free_req_t    [     FREE_SLOTS-1:0]                  free_slot_q;
-  logic         [                2:0]                  free_count_q;
-  logic         [                2:0]                  free_drain_q;
+  // Write, commit and free of the node
+  store_cmd_t                                          store_cmd;
+  store_state_t                                        store;
+  logic                                                store_alloc_done;
+  logic                                                store_chunk_written;
 
   // ===========================================================================
   // Entry decode and build configurations
@@ -236,8 +223,8 @@ module chn_merge_seq
     node_state.load_header  = state_q == ST_LOAD_HEADER;
     node_state.load_segment = state_q == ST_LOAD_SEGMENT;
     node_state.walk_read    = state_q == ST_WALK_READ;
-    node_state.write        = state_q == ST_WRITE;
-    node_state.commit       = state_q == ST_COMMIT;
+    node_state.write        = store.write;
+    node_state.commit       = store.commit;
     node_state.level        = node_level_q;
     node_state.leaf_ram     = leaf_ram;
     node_state.chunk_ram    = chunk_ram;
@@ -248,16 +235,16 @@ module chn_merge_seq
     node_state.count        = node_count_q;
     node_state.cover_route  = node_cover_q;
     node_state.walk_addr    = walk_addr_q;
-    node_state.push_count   = push_count_q;
-    node_state.rsp_count    = rsp_count_q;
-    node_state.chunk_count  = chunk_count_q;
-    node_state.cover_done   = cover_done_q;
-    node_state.alloc_chunk  = alloc_chunk_q;
-    node_state.segment_new  = segment_new_q;
-    node_state.chunk_new    = chunk_new_q;
-    node_state.commit_ram   = commit_ram_q;
-    node_state.commit_addr  = commit_addr_q;
-    node_state.commit_data  = commit_data_q;
+    node_state.push_count   = store.write ? store.push_count : push_count_q;
+    node_state.rsp_count    = store.write ? store.rsp_count : rsp_count_q;
+    node_state.chunk_count  = store.chunk_count;
+    node_state.cover_done   = store.write ? store.cover_done : cover_done_q;
+    node_state.alloc_chunk  = store.alloc_chunk;
+    node_state.segment_new  = store.segment_new;
+    node_state.chunk_new    = store.chunk_new;
+    node_state.commit_ram   = store.commit_ram;
+    node_state.commit_addr  = store.commit_addr;
+    node_state.commit_data  = store.commit_data;
     node_state.group_addr   = group_addr;
     node_state.position     = path_position;
   end
@@ -304,15 +291,14 @@ module chn_merge_seq
   // Step bookkeeping and handshakes
   // ===========================================================================
 
-  logic alloc_done;
   logic build_may_start;
 
   always_comb begin
     seq_step_event            = '0;
     seq_step_event.idle       = state_q == ST_IDLE;
     seq_step_event.closing    = state_q == ST_DONE;
-    seq_step_event.alloc_done = alloc_done;
-    seq_step_event.write      = state_q == ST_WRITE;
+    seq_step_event.alloc_done = store_alloc_done;
+    seq_step_event.write      = store.write;
     seq_step_event.parent     = state_q == ST_PARENT;
     seq_step_event.reloc_done = (state_q == ST_RELOC_WAIT) && reloc_seq_done;
     seq_step_event.take_level = entry_level;
@@ -321,7 +307,7 @@ module chn_merge_seq
   always_comb begin
     seq_step_node                 = '0;
     seq_step_node.level           = node_level_q;
-    seq_step_node.alloc_chunk     = alloc_chunk_q;
+    seq_step_node.alloc_chunk     = store.alloc_chunk;
     seq_step_node.alloc_class     = view.alloc_class;
     seq_step_node.leaf_pool       = leaf_pool;
     seq_step_node.chunk_pool      = chunk_pool;
@@ -330,7 +316,7 @@ module chn_merge_seq
     seq_step_node.new_chunk_words = view.new_chunk_words;
     seq_step_node.new_dense       = view.new_dense;
     seq_step_node.group_addr      = group_addr;
-    seq_step_node.segment_new     = segment_new_q;
+    seq_step_node.segment_new     = store.segment_new;
     seq_step_node.ref_index       = view.ref_index;
     seq_step_node.up_pointer      = up_leaf_q.kind[1];
     seq_step_node.parent_pointer  = parent_pointer;
@@ -339,12 +325,6 @@ module chn_merge_seq
   end
 
   assign seq_reloc_start = state_q == ST_RELOC;
-
-  assign merge_alloc_req_valid = state_q == ST_ALLOC;
-  assign alloc_done             = alloc_merge_rsp_valid &&
-                                  ((state_q == ST_ALLOC_WAIT) || ((state_q == ST_ALLOC) && alloc_merge_req_ready));
-  assign merge_alloc_free_valid = (state_q == ST_FREE) && (free_drain_q != free_count_q);
-  assign merge_alloc_free = free_slot_q[free_drain_q];
 
   assign seq_busy = state_q != ST_IDLE;
 
@@ -355,57 +335,131 @@ module chn_merge_seq
   assign seq_build_heads_old = heads_old_q;
 
   // ===========================================================================
+  // Write, commit and free
+  // ===========================================================================
+
+  always_comb begin
+    store_cmd        = '0;
+    store_cmd.decide = state_q == ST_DECIDE;
+    store_cmd.entry  = STORE_NEXT;
+
+    // Default route, a commit of its own
+    if ((state_q == ST_IDLE) && step_seq_ctl.take && (entry_level == LEVEL_DEF)) begin
+      store_cmd.start = 1'b1;
+      store_cmd.entry = STORE_BARRIER;
+      store_cmd.commit_ram = RAM_DEF;
+      store_cmd.commit_addr = POOL_ADDR_W'(delta_merge_route.vrf);
+      store_cmd.commit_data = delta_merge_route.del ? RAM_DATA_W'(delta_merge_route.fallback) :
+                               RAM_DATA_W'({1'b1, LEN_W'(0), delta_merge_route.nh});
+    end
+
+    // Rebuilt group
+    if ((state_q == ST_DECIDE) && (build_cfg_q.op != BUILD_WALK) && (node_level_q == LEVEL_1)) begin
+      store_cmd.start = 1'b1;
+      if (build_seq_result.changed) begin
+        store_cmd.entry = build_seq_result.occupied ? STORE_ALLOC : STORE_WRITE;
+        store_cmd.free_push = {1'b0, node_base_q != '0};
+        store_cmd.free[0] = '{
+            vrf: entry.vrf,
+            pool: POOL_LF1,
+            size_class: segment_class(node_count_q),
+            addr: node_base_q
+        };
+      end
+    end
+
+    // Rebuilt chunk
+    if ((state_q == ST_DECIDE) && (build_cfg_q.op != BUILD_WALK) && (node_level_q != LEVEL_1) &&
+        build_seq_result.changed) begin
+      store_cmd.start = build_seq_result.occupied;
+      store_cmd.entry = STORE_ALLOC;
+      store_cmd.free_push = {2{!node_empty_q}};
+      store_cmd.free[0] = '{
+          vrf: entry.vrf,
+          pool: chunk_pool,
+          size_class: node_dense_q ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE),
+          addr: node_addr_q
+      };
+      store_cmd.free[1] = '{
+          vrf: entry.vrf,
+          pool: leaf_pool,
+          size_class: segment_class(node_count_q),
+          addr: node_base_q
+      };
+    end
+
+    // Pointer rewrite in the parent
+    if ((state_q == ST_PARENT) && parent_pointer && up_leaf_q.kind[1]) begin
+      store_cmd.start = 1'b1;
+      store_cmd.entry = STORE_BARRIER;
+      store_cmd.commit_ram = (node_level_q == LEVEL_2) ? RAM_LF1 : RAM_LF2;
+      store_cmd.commit_addr = parent_addr;
+      store_cmd.commit_data = RAM_DATA_W'(commit_word);
+    end
+  end
+
+  chn_merge_commit u_commit (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_commit_cmd           (store_cmd),
+      .commit_seq_state         (store),
+      .commit_seq_alloc_done    (store_alloc_done),
+      .commit_seq_chunk_written (store_chunk_written),
+      .access_commit_read_issue (view.read_issue),
+      .access_commit_chunk_push (view.chunk_push),
+      .access_commit_cover_push (view.cover_copy_push),
+      .access_commit_new_words  (view.new_words),
+      .access_commit_chunk_words(view.new_chunk_words),
+      .access_commit_group_word (view.group_word),
+      .access_commit_clear      (view.commit_clear),
+      .seq_commit_level         (node_level_q),
+      .seq_commit_group_addr    (group_addr),
+      .build_commit_occupied    (build_seq_result.occupied),
+      .build_commit_read_valid  (build_seq_read_valid),
+      .ramq_commit_barrier      (ramq_seq_barrier),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (alloc_merge_free_ready),
+      .merge_alloc_free         (merge_alloc_free)
+  );
+
+  // ===========================================================================
   // Sequencer
   // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      node_level_q  <= LEVEL_1;
-      node_empty_q  <= 1'b0;
-      node_addr_q   <= '0;
-      node_dense_q  <= 1'b0;
-      node_cover_q  <= '0;
-      node_base_q   <= '0;
-      node_count_q  <= '0;
-      build_cfg_q   <= '0;
-      heads_old_q   <= '0;
-      path_leaf_q   <= '0;
-      path_word_q   <= '0;
-      path_addr_q   <= '0;
-      path_lane_q   <= '0;
-      up_leaf_q     <= '0;
-      walk_leaf_q   <= '0;
-      walk_addr_q   <= '0;
-      walk_lane_q   <= '0;
-      push_count_q  <= '0;
-      rsp_count_q   <= '0;
-      chunk_count_q <= '0;
-      cover_done_q  <= 1'b0;
-      alloc_chunk_q <= 1'b0;
-      segment_new_q <= '0;
-      chunk_new_q   <= '0;
-      commit_ram_q  <= RAM_G1;
-      commit_addr_q <= '0;
-      commit_data_q <= '0;
-      free_slot_q   <= '0;
-      free_count_q  <= '0;
-      free_drain_q  <= '0;
+      state_q      <= ST_IDLE;
+      node_level_q <= LEVEL_1;
+      node_empty_q <= 1'b0;
+      node_addr_q  <= '0;
+      node_dense_q <= 1'b0;
+      node_cover_q <= '0;
+      node_base_q  <= '0;
+      node_count_q <= '0;
+      build_cfg_q  <= '0;
+      heads_old_q  <= '0;
+      path_leaf_q  <= '0;
+      path_word_q  <= '0;
+      path_addr_q  <= '0;
+      path_lane_q  <= '0;
+      up_leaf_q    <= '0;
+      walk_leaf_q  <= '0;
+      walk_addr_q  <= '0;
+      walk_lane_q  <= '0;
+      push_count_q <= '0;
+      rsp_count_q  <= '0;
+      cover_done_q <= 1'b0;
     end else begin
       case (state_q)
 
         // Take
         ST_IDLE: begin
           if (step_seq_ctl.take) begin
-            if (entry_level == LEVEL_DEF) begin
-              commit_ram_q <= RAM_DEF;
-              commit_addr_q <= POOL_ADDR_W'(delta_merge_route.vrf);
-              commit_data_q <= delta_merge_route.del ? RAM_DATA_W'(delta_merge_route.fallback) :
-                               RAM_DATA_W'({1'b1, LEN_W'(0), delta_merge_route.nh});
-              state_q <= ST_BARRIER;
-            end else begin
-              state_q <= ST_GROUP_START;
-            end
+            state_q <= (entry_level == LEVEL_DEF) ? ST_STORE : ST_GROUP_START;
           end else if (step_seq_ctl.resume) begin
             // Resume at the next group, read again from the RAMs
             state_q <= ST_GROUP_START;
@@ -499,11 +553,9 @@ module chn_merge_seq
         end
 
         ST_DECIDE: begin
-          push_count_q  <= '0;
-          rsp_count_q   <= '0;
-          chunk_count_q <= '0;
-          cover_done_q  <= 1'b0;
-          alloc_chunk_q <= 1'b0;
+          push_count_q <= '0;
+          rsp_count_q  <= '0;
+          cover_done_q <= 1'b0;
 
           if (build_cfg_q.op == BUILD_WALK) begin
             if (walk_leaf_q.kind[1]) begin
@@ -530,100 +582,26 @@ module chn_merge_seq
               state_q <= ST_BUILD;
             end
           end else if (node_level_q == LEVEL_1) begin
-            if (!build_seq_result.changed) begin
-              state_q <= ST_NEXT;
-            end else begin
-              if (node_base_q != '0) begin
-                free_slot_q[free_count_q] <= '{
-                    vrf: entry.vrf,
-                    pool: POOL_LF1,
-                    size_class: segment_class(node_count_q),
-                    addr: node_base_q
-                };
-                free_count_q <= free_count_q + 1'b1;
-              end
-              if (build_seq_result.occupied) begin
-                state_q <= ST_ALLOC;
-              end else begin
-                segment_new_q <= '0;
-                state_q       <= ST_WRITE;
-              end
-            end
+            state_q <= ST_STORE;
+          end else if (!build_seq_result.changed) begin
+            state_q <= ST_DONE;
+          end else if (build_seq_result.occupied) begin
+            state_q <= ST_STORE;
           end else begin
-            if (!build_seq_result.changed) begin
-              state_q <= ST_DONE;
-            end else begin
-              if (!node_empty_q) begin
-                free_slot_q[free_count_q] <= '{
-                    vrf: entry.vrf,
-                    pool: chunk_pool,
-                    size_class: node_dense_q ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE),
-                    addr: node_addr_q
-                };
-                free_slot_q[free_count_q+1'b1] <= '{
-                    vrf: entry.vrf,
-                    pool: leaf_pool,
-                    size_class: segment_class(node_count_q),
-                    addr: node_base_q
-                };
-                free_count_q <= free_count_q + 3'd2;
-              end
-              if (build_seq_result.occupied) begin
-                state_q <= ST_ALLOC;
-              end else begin
-                // Chunk removal, the parent takes the cover
-                up_leaf_q <= route_leaf(node_cover_q);
-                state_q   <= ST_PARENT;
-              end
-            end
+            // Chunk removal, the parent takes the cover
+            up_leaf_q <= route_leaf(node_cover_q);
+            state_q   <= ST_PARENT;
           end
         end
 
-        // Blocks for the new node
-        ST_ALLOC, ST_ALLOC_WAIT: begin
-          if ((state_q == ST_ALLOC) && alloc_merge_req_ready) begin
-            state_q <= ST_ALLOC_WAIT;
-          end
-          if (alloc_done) begin
-            if (alloc_chunk_q) begin
-              chunk_new_q <= alloc_merge_rsp_addr;
-              state_q     <= ST_WRITE;
-            end else begin
-              segment_new_q <= alloc_merge_rsp_addr;
-              if (node_level_q == LEVEL_1) begin
-                state_q <= ST_WRITE;
-              end else begin
-                alloc_chunk_q <= 1'b1;
-                state_q       <= ST_ALLOC;
-              end
-            end
-          end
-        end
-
-        ST_WRITE: begin
-          if (view.read_issue) begin
-            push_count_q <= push_count_q + 1'b1;
-          end
-          if (build_seq_read_valid) begin
-            rsp_count_q <= rsp_count_q + 1'b1;
-          end
-          if (view.chunk_push) begin
-            chunk_count_q <= chunk_count_q + 1'b1;
-          end
-          if (view.cover_copy_push) begin
-            cover_done_q <= 1'b1;
-          end
-          if (node_level_q == LEVEL_1) begin
-            if (!build_seq_result.occupied || (rsp_count_q == view.new_words)) begin
-              commit_ram_q  <= RAM_G1;
-              commit_addr_q <= group_addr;
-              commit_data_q <= RAM_DATA_W'(view.group_word);
-              state_q       <= ST_BARRIER;
-            end
-          end else if ((rsp_count_q == view.new_words) && (chunk_count_q == view.new_chunk_words) && cover_done_q) begin
+        // New blocks written, then linked into the parent or committed and freed
+        ST_STORE: begin
+          if (store_chunk_written) begin
             up_leaf_q.kind <= view.new_dense ? LEAF_DENSE_PTR : LEAF_SPARSE_PTR;
-            up_leaf_q.data <= PTR_W'(chunk_new_q);
+            up_leaf_q.data <= PTR_W'(store.chunk_new);
             state_q        <= ST_PARENT;
+          end else if (store.done) begin
+            state_q <= ST_DONE;
           end
         end
 
@@ -633,10 +611,7 @@ module chn_merge_seq
           rsp_count_q  <= '0;
           cover_done_q <= 1'b0;
           if (parent_pointer && up_leaf_q.kind[1]) begin
-            commit_ram_q  <= (node_level_q == LEVEL_2) ? RAM_LF1 : RAM_LF2;
-            commit_addr_q <= parent_addr;
-            commit_data_q <= RAM_DATA_W'(commit_word);
-            state_q       <= ST_BARRIER;
+            state_q <= ST_STORE;
           end else if (node_level_q == LEVEL_2) begin
             node_level_q <= LEVEL_1;
             node_empty_q <= 1'b0;
@@ -659,39 +634,6 @@ module chn_merge_seq
               state_q                <= ST_BUILD;
             end
           end
-        end
-
-        // Commit once every write it exposes has left its queue
-        ST_BARRIER: begin
-          if (ramq_seq_barrier) begin
-            state_q <= ST_COMMIT;
-          end
-        end
-
-        ST_COMMIT: begin
-          state_q <= ST_COMMIT_WAIT;
-        end
-
-        ST_COMMIT_WAIT: begin
-          if (view.commit_clear) begin
-            free_drain_q <= '0;
-            state_q      <= ST_FREE;
-          end
-        end
-
-        ST_FREE: begin
-          if (merge_alloc_free_valid && alloc_merge_free_ready) begin
-            free_drain_q <= free_drain_q + 1'b1;
-          end
-          if (free_drain_q == free_count_q) begin
-            free_count_q <= '0;
-            free_drain_q <= '0;
-            state_q      <= ST_NEXT;
-          end
-        end
-
-        ST_NEXT: begin
-          state_q <= ST_DONE;
         end
 
         // End of a step: covers drained, then the reserve back, then retire or suspend

@@ -113,4 +113,45 @@ package chn_merge_seq_pkg;
     logic                   commit_clear;
   } node_view_t;
 
+  // ===========================================================================
+  // Sequencer and node write, commit and free
+  // ===========================================================================
+
+  // First state of a write or commit started by the sequencer
+  typedef enum logic [1:0] {
+    STORE_ALLOC,
+    STORE_WRITE,
+    STORE_BARRIER,
+    STORE_NEXT
+  } store_entry_e;
+
+  // Start, commit word and staged frees from the sequencer
+  typedef struct packed {
+    logic                   decide;
+    logic                   start;
+    store_entry_e           entry;
+    ram_e                   commit_ram;
+    logic [POOL_ADDR_W-1:0] commit_addr;
+    logic [RAM_DATA_W-1:0]  commit_data;
+    logic [1:0]             free_push;
+    free_req_t [1:0]        free;
+  } store_cmd_t;
+
+  // Write counters, new blocks and commit word seen by the sequencer and access
+  typedef struct packed {
+    logic                   write;
+    logic                   commit;
+    logic                   done;
+    logic [POS_COUNT_W-1:0] push_count;
+    logic [POS_COUNT_W-1:0] rsp_count;
+    logic [2:0]             chunk_count;
+    logic                   cover_done;
+    logic                   alloc_chunk;
+    logic [POOL_ADDR_W-1:0] segment_new;
+    logic [POOL_ADDR_W-1:0] chunk_new;
+    ram_e                   commit_ram;
+    logic [POOL_ADDR_W-1:0] commit_addr;
+    logic [RAM_DATA_W-1:0]  commit_data;
+  } store_state_t;
+
 endpackage

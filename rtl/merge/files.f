@@ -6,6 +6,7 @@ rtl/merge/chn_merge_format.sv
 rtl/merge/chn_merge_build.sv
 rtl/merge/chn_merge_cover.sv
 rtl/merge/chn_merge_access.sv
+rtl/merge/chn_merge_commit.sv
 rtl/merge/chn_merge_seq.sv
 rtl/merge/chn_merge_step.sv
 rtl/merge/chn_merge.sv
