@@ -241,10 +241,12 @@ module chn_delta_chk
   // Rounds between the steps of a long entry
   // ===========================================================================
 
+  logic take_long;
+
+  assign take_long = long_entry(delta_merge_route.len);
+
   a_no_long_take_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    merge_delta_take && merge_delta_long_held |->
-      (delta_merge_route.len == '0) || (delta_merge_route.len >= LEN_W'(10)));
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && merge_delta_long_held |-> !take_long);
 
   a_take_from_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)

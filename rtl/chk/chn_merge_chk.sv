@@ -68,7 +68,7 @@ module chn_merge_chk
   logic                   alloc_open_q;
   logic [   NUM_RAMS-1:0] writes_clear;
 
-  assign take_long = (delta_merge_len != '0) && (delta_merge_len < LEN_W'(10));
+  assign take_long = long_entry(delta_merge_len);
 
   // A step runs from a take or resume to a retirement or round start
   always_ff @(posedge clk or negedge rst_n) begin

@@ -93,7 +93,7 @@ module chn_merge_step
   logic                           step_end;
 
   // A step ends once its covers have drained and every reserve page is home again
-  assign take_long = (delta_merge_route.len != '0) && (delta_merge_route.len < LEN_W'(10));
+  assign take_long = long_entry(delta_merge_route.len);
   assign resume = seq.idle && init_done && long_held_q && !delta_merge_valid && delta_merge_round_done;
   assign step_more = (target_q == LEVEL_1) && (group_q != group_last_q);
   assign step_end = seq.closing && ramq_seq_idle && !step_lent && (alloc_merge_lent == '0) && alloc_merge_quiet;

@@ -355,6 +355,12 @@ package chn_pkg;
     return pages;
   endfunction
 
+  // An entry shorter than the group index spans several level-1 groups, the
+  // default route none
+  function automatic logic long_entry(input logic [LEN_W-1:0] len);
+    return (len != '0) && (len < LEN_W'(G1_INDEX_W));
+  endfunction
+
   function automatic logic [ADDR_W-1:0] prefix_mask(input logic [LEN_W-1:0] len);
     return ~({ADDR_W{1'b1}} >> len);
   endfunction

@@ -37,7 +37,7 @@ module chn_delta_offer
   // Level-1 entries of length 1 to 9 span several groups and are merged in steps
   always_comb begin
     for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
-      entry_short[entry] = (entry_route[entry].len == '0) || (entry_route[entry].len >= LEN_W'(10));
+      entry_short[entry] = !long_entry(entry_route[entry].len);
     end
   end
 
