@@ -50,6 +50,9 @@ package chn_ecmp_pkg;
   localparam int unsigned ECMP_LATENCY = 12;
   localparam int unsigned ECMP_COMMIT_DELAY = 1;
 
+  // Read data of a maintenance access returns this many cycles after its grant
+  localparam int unsigned MAINT_RSP_DELAY = 8;
+
   // ===========================================================================
   // Reset values of configuration
   // ===========================================================================
@@ -57,6 +60,23 @@ package chn_ecmp_pkg;
   localparam int unsigned ECMP_CREDITS = 32;
   localparam logic [MEMBER_W-1:0] DEFAULT_GROUP_BASE = 14'd15360;
   localparam int unsigned DEFAULT_MAINT_SHARE = 8;
+
+  // ===========================================================================
+  // Front end and pipeline slot
+  // ===========================================================================
+
+  localparam int unsigned ECMP_QUEUE_DEPTH = 8;
+  localparam int unsigned ECMP_WEIGHT_W = 8;
+  localparam int unsigned ECMP_SHARE_W = 5;
+  localparam int unsigned DEFAULT_PORT_WEIGHT = 1;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ECMP_PORT_W-1:0] port;
+    logic [MEMBER_W-1:0]    nh;
+    logic [HASH_W-1:0]      hash;
+    logic [ECMP_TAG_W-1:0]  tag;
+  } ecmp_slot_t;
 
   // ===========================================================================
   // Commands and status
