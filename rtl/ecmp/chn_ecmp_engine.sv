@@ -41,32 +41,8 @@ module chn_ecmp_engine
   // Every access in the request queue or in flight holds a token. A rewrite
   // read keeps its token until its bucket is decided, so the write it may
   // cause always finds room in the queue.
-  localparam int unsigned REQ_DEPTH = 16;
-  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
-  localparam int unsigned DRAIN_CYCLES = ECMP_LATENCY + 4;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-
-  typedef enum logic [4:0] {
-    ST_INIT       = 5'd0,
-    ST_INIT_WAIT  = 5'd1,
-    ST_IDLE       = 5'd2,
-    ST_GROUP_READ = 5'd3,
-    ST_GROUP_WAIT = 5'd4,
-    ST_DISPATCH   = 5'd5,
-    ST_ALLOC      = 5'd6,
-    ST_CLEAR      = 5'd7,
-    ST_COUNT      = 5'd8,
-    ST_COUNT_END  = 5'd9,
-    ST_DIVIDE     = 5'd10,
-    ST_RANK       = 5'd11,
-    ST_PREPARE    = 5'd12,
-    ST_REWRITE    = 5'd13,
-    ST_COMMIT     = 5'd14,
-    ST_FINISH     = 5'd15,
-    ST_DRAIN      = 5'd16,
-    ST_FREE       = 5'd17,
-    ST_DONE       = 5'd18
-  } engine_state_e;
+  localparam int unsigned REQ_COUNT_W = $clog2(MAINT_QUEUE_DEPTH + 1);
+  localparam int unsigned DRAIN_W = $clog2(REGION_DRAIN_CYCLES + 1);
 
   engine_state_e                       state_q;
   // The seq goes out from the command queue, and the stored member count is
@@ -138,8 +114,8 @@ module chn_ecmp_engine
   logic                                                    rank_done;
   logic         [    MAX_MEMBERS-1:0]                      rank_plus;
 
-  assign set_count_valid   = rsp_valid_q && (state_q == ST_COUNT);
-  assign set_rewrite_valid = rsp_valid_q && (state_q == ST_REWRITE);
+  assign set_count_valid   = rsp_valid_q && (state_q == ENGINE_COUNT);
+  assign set_rewrite_valid = rsp_valid_q && (state_q == ENGINE_REWRITE);
 
   chn_ecmp_engine_set u_set (
       .clk              (clk),
@@ -205,7 +181,7 @@ module chn_ecmp_engine
 
   chn_fifo #(
       .WIDTH($bits(maint_req_t)),
-      .DEPTH(REQ_DEPTH)
+      .DEPTH(MAINT_QUEUE_DEPTH)
   ) u_req_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -218,10 +194,10 @@ module chn_ecmp_engine
       .count     (req_count)
   );
 
-  assign token_free = tokens_q != REQ_COUNT_W'(REQ_DEPTH);
+  assign token_free = tokens_q != REQ_COUNT_W'(MAINT_QUEUE_DEPTH);
   assign grant_write    = fe_maint_grant && maint_fe_want &&
       (maint_fe_req.op inside {MAINT_GROUP_WRITE, MAINT_BUCKET_WRITE});
-  assign rsp_release = pipe_maint_rsp_valid && (state_q != ST_REWRITE);
+  assign rsp_release = pipe_maint_rsp_valid && (state_q != ENGINE_REWRITE);
   assign decide_release = set_decide_valid && !set_write_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,29 +250,29 @@ module chn_ecmp_engine
       push_req.wdata = GROUP_WORD_W'(set_write_word);
     end else if (token_free) begin
       case (state_q)
-        ST_INIT: begin
+        ENGINE_INIT: begin
           new_push      = 1'b1;
           push_req.op   = MAINT_GROUP_WRITE;
           push_req.addr = BUCKET_W'(init_group_q);
         end
-        ST_GROUP_READ: begin
+        ENGINE_GROUP_READ: begin
           new_push      = 1'b1;
           push_req.op   = MAINT_GROUP_READ;
           push_req.addr = BUCKET_W'(cmd_q.group);
         end
-        ST_CLEAR: begin
+        ENGINE_CLEAR: begin
           issue         = 1'b1;
           new_push      = 1'b1;
           push_req.op   = MAINT_BUCKET_WRITE;
           push_req.addr = region_addr | BUCKET_W'(issue_index_q);
         end
-        ST_COUNT, ST_REWRITE: begin
+        ENGINE_COUNT, ENGINE_REWRITE: begin
           issue         = !issue_done_q;
           new_push      = !issue_done_q;
           push_req.op   = MAINT_BUCKET_READ;
           push_req.addr = region_addr | BUCKET_W'(issue_index_q);
         end
-        ST_COMMIT: begin
+        ENGINE_COMMIT: begin
           new_push       = 1'b1;
           push_req.op    = MAINT_GROUP_WRITE;
           push_req.addr  = BUCKET_W'(cmd_q.group);
@@ -315,7 +291,7 @@ module chn_ecmp_engine
       issue_index_q <= '0;
       issue_done_q  <= 1'b0;
     end else begin
-      if (state_q inside {ST_DISPATCH, ST_COUNT_END, ST_PREPARE}) begin
+      if (state_q inside {ENGINE_DISPATCH, ENGINE_COUNT_END, ENGINE_PREPARE}) begin
         issue_index_q <= '0;
         issue_done_q  <= 1'b0;
       end else if (issue) begin
@@ -330,12 +306,12 @@ module chn_ecmp_engine
       rsp_index_q    <= '0;
       decide_index_q <= '0;
     end else begin
-      if (state_q == ST_DISPATCH) begin
+      if (state_q == ENGINE_DISPATCH) begin
         rsp_index_q <= '0;
       end else if (set_count_valid) begin
         rsp_index_q <= rsp_index_q + 1'b1;
       end
-      if (state_q == ST_PREPARE) begin
+      if (state_q == ENGINE_PREPARE) begin
         decide_index_q <= '0;
       end else if (set_decide_valid) begin
         decide_index_q <= decide_index_q + 1'b1;
@@ -359,7 +335,7 @@ module chn_ecmp_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= ST_INIT;
+      state_q          <= ENGINE_INIT;
       init_group_q     <= '0;
       engine_init_done <= 1'b0;
       cmd_q            <= '0;
@@ -373,176 +349,176 @@ module chn_ecmp_engine
     end else begin
       case (state_q)
         // Every group absent after reset
-        ST_INIT: begin
+        ENGINE_INIT: begin
           if (new_push) begin
             init_group_q <= init_group_q + 1'b1;
             if (init_group_q == GROUP_W'(GROUPS - 1)) begin
-              state_q <= ST_INIT_WAIT;
+              state_q <= ENGINE_INIT_WAIT;
             end
           end
         end
-        ST_INIT_WAIT: begin
+        ENGINE_INIT_WAIT: begin
           if (tokens_q == '0) begin
             engine_init_done <= 1'b1;
-            state_q          <= ST_IDLE;
+            state_q          <= ENGINE_IDLE;
           end
         end
 
-        ST_IDLE: begin
+        ENGINE_IDLE: begin
           if (cmd_engine_valid) begin
             cmd_q <= cmd_engine_cmd;
             if (cmd_engine_cmd.malformed) begin
               code_q  <= ECMP_STS_MALFORMED;
-              state_q <= ST_DONE;
+              state_q <= ENGINE_DONE;
             end else begin
-              state_q <= ST_GROUP_READ;
+              state_q <= ENGINE_GROUP_READ;
             end
           end
         end
-        ST_GROUP_READ: begin
+        ENGINE_GROUP_READ: begin
           if (new_push) begin
-            state_q <= ST_GROUP_WAIT;
+            state_q <= ENGINE_GROUP_WAIT;
           end
         end
-        ST_GROUP_WAIT: begin
+        ENGINE_GROUP_WAIT: begin
           if (rsp_valid_q) begin
             group_q <= rsp_group;
             class_q <= rsp_group.size_class;
             base_q  <= rsp_group.base;
-            state_q <= ST_DISPATCH;
+            state_q <= ENGINE_DISPATCH;
           end
         end
 
-        ST_DISPATCH: begin
+        ENGINE_DISPATCH: begin
           code_q <= ECMP_STS_OK;
           if ((cmd_q.opcode == ECMP_CREATE) == group_q.active) begin
             code_q  <= group_q.active ? ECMP_STS_EXISTS : ECMP_STS_ABSENT;
-            state_q <= ST_DONE;
+            state_q <= ENGINE_DONE;
           end else begin
             case (cmd_q.opcode)
               ECMP_CREATE: begin
                 class_q <= cmd_q.size_class;
-                state_q <= ST_ALLOC;
+                state_q <= ENGINE_ALLOC;
               end
               ECMP_DESTROY: begin
                 members_next_q <= '0;
-                state_q        <= ST_COMMIT;
+                state_q        <= ENGINE_COMMIT;
               end
               default: begin
-                state_q <= ST_COUNT;
+                state_q <= ENGINE_COUNT;
               end
             endcase
           end
         end
 
         // CREATE
-        ST_ALLOC: begin
+        ENGINE_ALLOC: begin
           if (region_engine_alloc_done) begin
             base_q         <= region_engine_alloc_base;
             members_next_q <= '0;
             if (region_engine_alloc_ok) begin
-              state_q <= ST_CLEAR;
+              state_q <= ENGINE_CLEAR;
             end else begin
               code_q  <= ECMP_STS_FULL;
-              state_q <= ST_DONE;
+              state_q <= ENGINE_DONE;
             end
           end
         end
-        ST_CLEAR: begin
+        ENGINE_CLEAR: begin
           if (issue && issue_last) begin
-            state_q <= ST_COMMIT;
+            state_q <= ENGINE_COMMIT;
           end
         end
 
         // ADD, REMOVE and REPLACE
-        ST_COUNT: begin
+        ENGINE_COUNT: begin
           if (set_count_valid && (rsp_index_q == buckets - 1'b1)) begin
-            state_q <= ST_COUNT_END;
+            state_q <= ENGINE_COUNT_END;
           end
         end
-        ST_COUNT_END: begin
+        ENGINE_COUNT_END: begin
           case (cmd_q.opcode)
             ECMP_ADD: begin
               members_next_q <= set_size + 1'b1;
               if (set_member_found) begin
                 code_q  <= ECMP_STS_EXISTS;
-                state_q <= ST_DONE;
+                state_q <= ENGINE_DONE;
               end else if (set_size == MEMBER_COUNT_W'(MAX_MEMBERS) || set_overflow) begin
                 code_q  <= ECMP_STS_LIMIT;
-                state_q <= ST_DONE;
+                state_q <= ENGINE_DONE;
               end else begin
-                state_q <= ST_DIVIDE;
+                state_q <= ENGINE_DIVIDE;
               end
             end
             ECMP_REMOVE: begin
               members_next_q <= set_size - 1'b1;
               if (!set_member_found) begin
                 code_q  <= ECMP_STS_ABSENT;
-                state_q <= ST_DONE;
+                state_q <= ENGINE_DONE;
               end else if (set_size == MEMBER_COUNT_W'(1)) begin
-                state_q <= ST_PREPARE;
+                state_q <= ENGINE_PREPARE;
               end else begin
-                state_q <= ST_DIVIDE;
+                state_q <= ENGINE_DIVIDE;
               end
             end
             default: begin
               members_next_q <= set_size;
               if (!set_member_found) begin
                 code_q  <= ECMP_STS_ABSENT;
-                state_q <= ST_DONE;
+                state_q <= ENGINE_DONE;
               end else if (set_new_found) begin
                 code_q  <= ECMP_STS_EXISTS;
-                state_q <= ST_DONE;
+                state_q <= ENGINE_DONE;
               end else begin
-                state_q <= ST_PREPARE;
+                state_q <= ENGINE_PREPARE;
               end
             end
           endcase
         end
-        ST_DIVIDE: begin
+        ENGINE_DIVIDE: begin
           if (div_done) begin
-            state_q <= ST_RANK;
+            state_q <= ENGINE_RANK;
           end
         end
-        ST_RANK: begin
+        ENGINE_RANK: begin
           if (rank_done) begin
-            state_q <= ST_PREPARE;
+            state_q <= ENGINE_PREPARE;
           end
         end
-        ST_PREPARE: begin
-          state_q <= ST_REWRITE;
+        ENGINE_PREPARE: begin
+          state_q <= ENGINE_REWRITE;
         end
-        ST_REWRITE: begin
+        ENGINE_REWRITE: begin
           if (set_decide_valid && (decide_index_q == buckets - 1'b1)) begin
-            state_q <= (cmd_q.opcode == ECMP_REPLACE) ? ST_FINISH : ST_COMMIT;
+            state_q <= (cmd_q.opcode == ECMP_REPLACE) ? ENGINE_FINISH : ENGINE_COMMIT;
           end
         end
 
         // Group word, then the last grant
-        ST_COMMIT: begin
+        ENGINE_COMMIT: begin
           if (new_push) begin
-            state_q <= ST_FINISH;
+            state_q <= ENGINE_FINISH;
           end
         end
-        ST_FINISH: begin
+        ENGINE_FINISH: begin
           if (tokens_q == '0) begin
             drain_q <= '0;
-            state_q <= (cmd_q.opcode == ECMP_DESTROY) ? ST_DRAIN : ST_DONE;
+            state_q <= (cmd_q.opcode == ECMP_DESTROY) ? ENGINE_DRAIN : ENGINE_DONE;
           end
         end
 
         // DESTROY frees the region once lookups that read the old word are out
-        ST_DRAIN: begin
+        ENGINE_DRAIN: begin
           drain_q <= drain_q + 1'b1;
-          if (drain_q == DRAIN_W'(DRAIN_CYCLES - 1)) begin
-            state_q <= ST_FREE;
+          if (drain_q == DRAIN_W'(REGION_DRAIN_CYCLES - 1)) begin
+            state_q <= ENGINE_FREE;
           end
         end
-        ST_FREE: begin
-          state_q <= ST_DONE;
+        ENGINE_FREE: begin
+          state_q <= ENGINE_DONE;
         end
 
-        ST_DONE: begin
+        ENGINE_DONE: begin
           if (code_q == ECMP_STS_OK) begin
             if (cmd_q.opcode == ECMP_CREATE) begin
               engine_groups <= engine_groups + 1'b1;
@@ -550,11 +526,11 @@ module chn_ecmp_engine
               engine_groups <= engine_groups - 1'b1;
             end
           end
-          state_q <= ST_IDLE;
+          state_q <= ENGINE_IDLE;
         end
 
         default: begin
-          state_q <= ST_IDLE;
+          state_q <= ENGINE_IDLE;
         end
       endcase
     end
@@ -564,22 +540,22 @@ module chn_ecmp_engine
   // Step strobes
   // ===========================================================================
 
-  assign set_clear = state_q == ST_DISPATCH;
-  assign set_append = (state_q == ST_COUNT_END) && add_fits;
-  assign div_start = (state_q == ST_COUNT_END) && (add_fits || remove_split);
+  assign set_clear = state_q == ENGINE_DISPATCH;
+  assign set_append = (state_q == ENGINE_COUNT_END) && add_fits;
+  assign div_start = (state_q == ENGINE_COUNT_END) && (add_fits || remove_split);
   assign div_divisor = (cmd_q.opcode == ECMP_ADD) ? set_size + 1'b1 : set_size - 1'b1;
-  assign rank_start = (state_q == ST_DIVIDE) && div_done;
-  assign set_prepare = state_q == ST_PREPARE;
+  assign rank_start = (state_q == ENGINE_DIVIDE) && div_done;
+  assign set_prepare = state_q == ENGINE_PREPARE;
 
-  assign engine_region_alloc_req = (state_q == ST_DISPATCH) && (cmd_q.opcode == ECMP_CREATE) && !group_q.active;
+  assign engine_region_alloc_req = (state_q == ENGINE_DISPATCH) && (cmd_q.opcode == ECMP_CREATE) && !group_q.active;
   assign engine_region_alloc_class = cmd_q.size_class;
-  assign engine_region_free_req = state_q == ST_FREE;
+  assign engine_region_free_req = state_q == ENGINE_FREE;
   assign engine_region_free_base = group_q.base;
   assign engine_region_free_class = group_q.size_class;
 
-  assign engine_cmd_done = state_q == ST_DONE;
+  assign engine_cmd_done = state_q == ENGINE_DONE;
   assign engine_cmd_code = code_q;
-  assign engine_busy = !(state_q inside {ST_INIT, ST_INIT_WAIT, ST_IDLE});
+  assign engine_busy = !(state_q inside {ENGINE_INIT, ENGINE_INIT_WAIT, ENGINE_IDLE});
   assign engine_rewrite = cmd_change && fe_maint_grant && maint_fe_want && (maint_fe_req.op == MAINT_BUCKET_WRITE);
 
   // Queue fill is held for the checker

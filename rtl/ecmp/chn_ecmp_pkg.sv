@@ -181,4 +181,33 @@ package chn_ecmp_pkg;
     return next_hop[MEMBER_W-1:GROUP_W] == group_base[MEMBER_W-1:GROUP_W];
   endfunction
 
+  // ===========================================================================
+  // Maintenance engine
+  // ===========================================================================
+
+  localparam int unsigned MAINT_QUEUE_DEPTH = 16;
+  localparam int unsigned REGION_DRAIN_CYCLES = ECMP_LATENCY + 4;
+
+  typedef enum logic [4:0] {
+    ENGINE_INIT       = 5'd0,
+    ENGINE_INIT_WAIT  = 5'd1,
+    ENGINE_IDLE       = 5'd2,
+    ENGINE_GROUP_READ = 5'd3,
+    ENGINE_GROUP_WAIT = 5'd4,
+    ENGINE_DISPATCH   = 5'd5,
+    ENGINE_ALLOC      = 5'd6,
+    ENGINE_CLEAR      = 5'd7,
+    ENGINE_COUNT      = 5'd8,
+    ENGINE_COUNT_END  = 5'd9,
+    ENGINE_DIVIDE     = 5'd10,
+    ENGINE_RANK       = 5'd11,
+    ENGINE_PREPARE    = 5'd12,
+    ENGINE_REWRITE    = 5'd13,
+    ENGINE_COMMIT     = 5'd14,
+    ENGINE_FINISH     = 5'd15,
+    ENGINE_DRAIN      = 5'd16,
+    ENGINE_FREE       = 5'd17,
+    ENGINE_DONE       = 5'd18
+  } engine_state_e;
+
 endpackage
