@@ -1,0 +1,43 @@
+// =============================================================================
+// chn_ecmp_maint_bind.sv : checker binding for the ECMP maintenance side
+// =============================================================================
+
+bind chn_ecmp_maint chn_ecmp_maint_chk u_maint_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cmd_tvalid          (cmd_tvalid),
+    .cmd_tready          (cmd_tready),
+    .sts_tvalid          (sts_tvalid),
+    .sts_tready          (sts_tready),
+    .sts_tdata           (sts_tdata),
+    .sts_tlast           (sts_tlast),
+    .init_done           (maint_init_done),
+    .cmd_queue_count     (u_cmd.queue_count),
+    .maint_fe_want       (maint_fe_want),
+    .fe_maint_grant      (fe_maint_grant),
+    .maint_fe_req        (maint_fe_req),
+    .pipe_maint_rsp_valid(pipe_maint_rsp_valid),
+    .req_push_valid      (u_engine.push_valid),
+    .req_push_ready      (u_engine.push_ready),
+    .req_push_op         (u_engine.push_req.op),
+    .req_count           (u_engine.req_count),
+    .req_tokens          (u_engine.tokens_q),
+    .state               (u_engine.state_q),
+    .opcode              (u_engine.cmd_q.opcode),
+    .code                (u_engine.code_q),
+    .cmd_done            (u_engine.engine_cmd_done),
+    .buckets             (u_engine.buckets),
+    .set_count           (u_engine.u_set.count_q),
+    .set_target          (u_engine.u_set.target),
+    .set_below           (u_engine.u_set.below_q),
+    .set_size            (u_engine.u_set.size_q),
+    .set_overflow        (u_engine.u_set.overflow_q),
+    .set_match_valid     (u_engine.u_set.match_valid_q),
+    .set_is_remove       (u_engine.u_set.is_remove),
+    .set_match_member    (u_engine.u_set.match_is_member_q),
+    .set_remove_last     (u_engine.u_set.remove_last),
+    .alloc_take          (u_region.take),
+    .free_req            (u_region.free_req),
+    .free_units          (u_region.free_units),
+    .groups              (maint_regs_groups)
+);
