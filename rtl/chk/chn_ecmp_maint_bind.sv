@@ -30,6 +30,7 @@ bind chn_ecmp_maint chn_ecmp_maint_chk u_maint_chk (
     .set_count           (u_engine.u_set.count_q),
     .set_target          (u_engine.u_set.target),
     .set_below           (u_engine.u_set.below_q),
+    .set_receiver        (u_engine.u_set.receiver_q),
     .set_size            (u_engine.u_set.size_q),
     .set_overflow        (u_engine.u_set.overflow_q),
     .set_match_valid     (u_engine.u_set.match_valid_q),

@@ -40,6 +40,7 @@ module chn_ecmp_maint_chk
     input logic [   MAX_MEMBERS-1:0][GROUP_BUCKETS_W-1:0] set_count,
     input logic [   MAX_MEMBERS-1:0][GROUP_BUCKETS_W-1:0] set_target,
     input logic [   MAX_MEMBERS-1:0]                      set_below,
+    input logic [   MAX_MEMBERS-1:0]                      set_receiver,
     input logic [MEMBER_COUNT_W-1:0]                      set_size,
     input logic                                           set_overflow,
     input logic                                           set_match_valid,
@@ -216,8 +217,9 @@ module chn_ecmp_maint_chk
   else $error("a count differs from its target after the rewrite pass");
 
   a_receiver :
-  assert property (@(posedge clk) disable iff (!rst_n) set_match_valid && set_is_remove && set_match_member && !set_remove_last |-> set_below != '0)
-  else $error("bucket of a removed member found no receiver");
+  assert property (@(posedge clk) disable iff (!rst_n) set_match_valid && set_is_remove && set_match_member &&
+      !set_remove_last |-> set_below != '0 && set_receiver == (set_below & (~set_below + 1'b1)))
+  else $error("bucket of a removed member found no receiver, or not the lowest one below its target");
 
   a_set_fits :
   assert property (@(posedge clk) disable iff (!rst_n) !set_overflow)

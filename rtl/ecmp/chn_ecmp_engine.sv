@@ -64,15 +64,21 @@ module chn_ecmp_engine
   // ===========================================================================
 
   logic                            rsp_valid_q;
+  logic                            count_valid_q;
+  logic                            rewrite_valid_q;
   logic         [GROUP_WORD_W-1:0] rsp_data_q;
   bucket_word_t                    rsp_bucket;
   group_word_t                     rsp_group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
+      rsp_valid_q     <= 1'b0;
+      count_valid_q   <= 1'b0;
+      rewrite_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= pipe_maint_rsp_valid;
+      rsp_valid_q     <= pipe_maint_rsp_valid;
+      count_valid_q   <= pipe_maint_rsp_valid && (state_q == ENGINE_COUNT);
+      rewrite_valid_q <= pipe_maint_rsp_valid && (state_q == ENGINE_REWRITE);
     end
   end
 
@@ -114,8 +120,8 @@ module chn_ecmp_engine
   logic                                                    rank_done;
   logic         [    MAX_MEMBERS-1:0]                      rank_plus;
 
-  assign set_count_valid   = rsp_valid_q && (state_q == ENGINE_COUNT);
-  assign set_rewrite_valid = rsp_valid_q && (state_q == ENGINE_REWRITE);
+  assign set_count_valid   = count_valid_q;
+  assign set_rewrite_valid = rewrite_valid_q;
 
   chn_ecmp_engine_set u_set (
       .clk              (clk),

@@ -137,7 +137,8 @@ module chn_ecmp_engine_set
   // Rewrite decision
   // ===========================================================================
 
-  logic         [MAX_MEMBERS-1:0] receiver;
+  logic         [MAX_MEMBERS-1:0] receiver_q;
+  logic         [MAX_MEMBERS-1:0] below_next;
   logic         [   MEMBER_W-1:0] receiver_member;
   logic                           donor_above;
   logic                           give;
@@ -145,21 +146,21 @@ module chn_ecmp_engine_set
   logic         [MAX_MEMBERS-1:0] increment;
   logic         [MAX_MEMBERS-1:0] decrement;
 
-  // Lowest-index entry still below its target
-  always_comb begin
-    receiver = '0;
-    for (int index = MAX_MEMBERS - 1; index >= 0; index--) begin
-      if (below_q[index]) begin
-        receiver        = '0;
-        receiver[index] = 1'b1;
-      end
+  // The lowest-index entry still below its target is kept in a register,
+  // found from the next below flags, to keep the search off the decision path
+  function automatic logic [MAX_MEMBERS-1:0] first_one(input logic [MAX_MEMBERS-1:0] flags);
+    logic [MAX_MEMBERS-1:0] lower;
+    lower = '0;
+    for (int unsigned entry = 1; entry < MAX_MEMBERS; entry++) begin
+      lower[entry] = lower[entry-1] || flags[entry-1];
     end
-  end
+    return flags & ~lower;
+  endfunction
 
   always_comb begin
     receiver_member = '0;
     for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
-      receiver_member = receiver_member | (member_q[entry] & {MEMBER_W{receiver[entry]}});
+      receiver_member = receiver_member | (member_q[entry] & {MEMBER_W{receiver_q[entry]}});
     end
   end
 
@@ -177,7 +178,7 @@ module chn_ecmp_engine_set
         if (!remove_last) begin
           write_word.valid  = 1'b1;
           write_word.member = receiver_member;
-          increment         = receiver;
+          increment         = receiver_q;
         end
       end else if (is_add && add_open_q && (match_empty_q || donor_above)) begin
         give              = 1'b1;
@@ -213,10 +214,47 @@ module chn_ecmp_engine_set
   // Entry updates
   // ===========================================================================
 
-  logic append_seen;
+  logic                                            clear_q;
+  logic                                            append_q;
+  logic                                            prepare_q;
+  logic                                            append_seen;
+  logic                                            add_give;
+  logic [GROUP_BUCKETS_W-1:0]                      new_count_q;
+  logic [GROUP_BUCKETS_W-1:0]                      quotient_next;
+  logic [    MAX_MEMBERS-1:0]                      above_next;
+  logic [    MAX_MEMBERS-1:0][GROUP_BUCKETS_W-1:0] count_up;
+  logic [    MAX_MEMBERS-1:0][GROUP_BUCKETS_W-1:0] count_down;
 
-  assign append_seen = set_count_valid && set_bucket.valid && !hit_any;
+  // Steps are taken one cycle after their strobe, to keep the engine's state
+  // decode off the entry registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q   <= 1'b0;
+      append_q  <= 1'b0;
+      prepare_q <= 1'b0;
+    end else begin
+      clear_q   <= set_clear;
+      append_q  <= set_append;
+      prepare_q <= set_prepare;
+    end
+  end
 
+  assign append_seen   = set_count_valid && set_bucket.valid && !hit_any;
+  assign add_give      = is_add && give;
+  assign quotient_next = set_quotient + 1'b1;
+
+  // Flags after one step, compared without the per-entry target adder
+  always_comb begin
+    for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
+      count_up[entry] = count_q[entry] + 1'b1;
+      count_down[entry] = count_q[entry] - 1'b1;
+      below_next[entry] = increment[entry] ? ((set_plus[entry] ? count_q[entry] : count_up[entry]) != set_quotient) :
+          below_q[entry];
+      above_next[entry] = (set_plus[entry] ? count_down[entry] : count_q[entry]) != quotient_next;
+    end
+  end
+
+  // Count pass results and the new member
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q        <= '0;
@@ -227,11 +265,9 @@ module chn_ecmp_engine_set
       new_found_q    <= 1'b0;
       overflow_q     <= 1'b0;
       add_open_q     <= 1'b0;
-      count_q        <= '0;
+      new_count_q    <= '0;
       member_q       <= '0;
-      below_q        <= '0;
-      above_q        <= '0;
-    end else if (set_clear) begin
+    end else if (clear_q) begin
       valid_q        <= '0;
       size_q         <= '0;
       member_index_q <= '0;
@@ -240,11 +276,8 @@ module chn_ecmp_engine_set
       new_found_q    <= 1'b0;
       overflow_q     <= 1'b0;
       add_open_q     <= 1'b0;
-      count_q        <= '0;
-      below_q        <= '0;
-      above_q        <= '0;
+      new_count_q    <= '0;
     end else if (set_count_valid) begin
-      // Count pass
       if (bucket_is_member) begin
         member_found_q <= 1'b1;
       end
@@ -260,43 +293,71 @@ module chn_ecmp_engine_set
         end
       end
       for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
-        if (hit[entry]) begin
-          count_q[entry] <= count_q[entry] + 1'b1;
-        end else if (append_seen && next_slot[entry]) begin
+        if (append_seen && next_slot[entry]) begin
           valid_q[entry]  <= 1'b1;
           member_q[entry] <= set_bucket.member;
-          count_q[entry]  <= GROUP_BUCKETS_W'(1);
         end
       end
-    end else if (set_append) begin
-      // New member of an ADD, after the count pass
+    end else if (append_q) begin
       size_q      <= size_q + 1'b1;
       new_index_q <= MEMBER_INDEX_W'(size_q);
       for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
         if (next_slot[entry]) begin
           valid_q[entry]  <= 1'b1;
           member_q[entry] <= set_member;
-          count_q[entry]  <= '0;
         end
       end
-    end else if (set_prepare) begin
+    end else if (prepare_q) begin
       add_open_q <= is_add;
+    end else if (add_give) begin
+      new_count_q <= new_count_q + 1'b1;
+      add_open_q  <= (new_count_q + 1'b1) != set_quotient;
+    end
+  end
+
+  // Counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
       for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
-        below_q[entry] <= count_q[entry] < target[entry];
-        above_q[entry] <= count_q[entry] > target[entry];
-      end
-    end else if (match_valid_q) begin
-      // Rewrite pass
-      if (increment[new_index_q]) begin
-        add_open_q <= (count_q[new_index_q] + 1'b1) != set_quotient;
-      end
-      for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
-        if (increment[entry]) begin
-          count_q[entry] <= count_q[entry] + 1'b1;
-          below_q[entry] <= (count_q[entry] + 1'b1) != target[entry];
+        if (clear_q || (append_q && next_slot[entry])) begin
+          count_q[entry] <= '0;
+        end else if (hit[entry] && set_count_valid) begin
+          count_q[entry] <= count_up[entry];
+        end else if (append_seen && next_slot[entry]) begin
+          count_q[entry] <= GROUP_BUCKETS_W'(1);
+        end else if (increment[entry]) begin
+          count_q[entry] <= count_up[entry];
         end else if (decrement[entry]) begin
-          count_q[entry] <= count_q[entry] - 1'b1;
-          above_q[entry] <= (count_q[entry] - 1'b1) != target[entry];
+          count_q[entry] <= count_down[entry];
+        end
+      end
+    end
+  end
+
+  // Distance to the targets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      below_q    <= '0;
+      above_q    <= '0;
+      receiver_q <= '0;
+    end else begin
+      receiver_q <= first_one(below_next);
+      if (clear_q) begin
+        below_q <= '0;
+        above_q <= '0;
+      end else if (prepare_q) begin
+        for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
+          below_q[entry] <= count_q[entry] < target[entry];
+          above_q[entry] <= count_q[entry] > target[entry];
+        end
+      end else begin
+        below_q <= below_next;
+        for (int unsigned entry = 0; entry < MAX_MEMBERS; entry++) begin
+          if (decrement[entry]) begin
+            above_q[entry] <= above_next[entry];
+          end
         end
       end
     end
