@@ -227,20 +227,291 @@ cycle is a slot boundary, because an ECMP lookup takes one slot.
 5. Command Unit
 ===============
 
-The command unit parses and checks each command beat, holds up to 8 commands
-in arrival order and returns one status beat for each.
+The command unit (``chn_ecmp_cmd``) checks each command beat in the cycle in
+which it transfers, holds up to 8 commands in arrival order and returns one
+status beat for each.
+
+5.1 Intake and checks
+---------------------
+
+``cmd_tready`` is a register of ``maint_init_done`` ANDed with room in the
+command queue, so it rises one cycle after initialization and falls while 8
+commands are queued. The first beat of a frame is checked and pushed into the
+queue in its transfer cycle. The malformed rules use ``cfg_group_base`` of that
+cycle, so a later write of GROUP_BASE does not change the verdict. A first beat
+with ``cmd_tlast`` low is pushed as malformed, and the beats that follow it are
+accepted and dropped up to the one with ``cmd_tlast`` high. No beat after the
+first can change the verdict, so a frame takes one queue entry.
+
+A queue entry (``ecmp_cmd_t``) holds the malformed flag, the opcode, seq and
+group, the size class k of a CREATE (B = 64 × 2\ :sup:`k`) and both member
+fields. The bucket count is decoded to its class in the transfer cycle.
+
+5.2 Queue and status
+--------------------
+
+The queue is a ``chn_fifo`` of 8 entries. Its head is offered to the engine
+while no status is pending, and it stays in the queue until its status beat has
+transferred. The engine therefore sees the next command in the cycle after the
+transfer at the earliest, and a status is never overtaken.
+
+The engine ends a command with a one-cycle done strobe and its code. The unit
+then loads the status register with the seq of the queue head and the code, and
+holds ``sts_tvalid`` until ``sts_tready``. ``sts_tlast`` is tied high. The
+transfer drives ``maint_regs_sts_valid`` and ``maint_regs_sts_code`` for the
+STS_COUNT counters. ``maint_regs_busy`` is high from the start of a command
+until its status has transferred.
 
 6. Maintenance Engine
 =====================
 
-The maintenance engine executes one command at a time through its own pipeline
-slots and writes every group word absent after reset.
+The maintenance engine executes one command at a time and reaches the tables
+only through pipeline slots of its own. It is split into the modules listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``chn_ecmp_engine``
+     - command sequencer, access queue and tokens, initialization, group word
+       commit, region drain
+   * - ``chn_ecmp_engine_set``
+     - working set of 64 entries, count pass, targets, rewrite decisions
+   * - ``chn_ecmp_engine_div``
+     - restoring divider for q and r
+   * - ``chn_ecmp_engine_rank``
+     - rank walk that chooses the members with target q + 1
+
+6.1 Access queue
+----------------
+
+Every access enters a 16-entry queue (``chn_fifo``, MAINT_QUEUE_DEPTH). Its
+head is ``maint_fe_req`` and a non-empty queue raises ``maint_fe_want``, so
+the request is stable until its grant, and a new access can follow in the next
+cycle. Read data returns in grant order, and the engine counts the data of each
+pass to know which bucket it belongs to. No tag is carried.
+
+Every access holds a token from the cycle in which it is queued. A write gives
+its token back when it is granted. A group read or count pass read gives it back
+when its data returns. A rewrite pass read keeps it until its bucket has been
+decided, and passes it to the write that the decision may cause. A new access is
+queued only while fewer than 16 tokens are held, so a decided write always finds
+room in the queue. Decided writes are queued ahead of new reads in the same
+cycle, because the data that causes them cannot wait. At one grant per cycle, 16
+tokens cover the read latency and the three cycles of the decision, so the
+engine keeps its slots busy while the lookup ports are idle.
+
+6.2 Command sequence
+--------------------
+
+The sequencer steps through the states listed below (``engine_state_e``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Action
+   * - INIT, INIT_WAIT
+     - write every group word absent, wait for the last grant
+   * - IDLE
+     - take the queue head, answer a malformed command at once
+   * - GROUP_READ, GROUP_WAIT
+     - read the group word
+   * - DISPATCH
+     - refuse exists or absent, start the region search of a CREATE
+   * - ALLOC
+     - refuse full, or take the region
+   * - CLEAR
+     - write every bucket of the new region empty
+   * - COUNT, COUNT_END
+     - count pass, then the member-dependent refusals
+   * - DIVIDE, RANK, PREPARE
+     - targets
+   * - REWRITE
+     - rewrite pass
+   * - COMMIT
+     - write the group word
+   * - FINISH
+     - wait until every access has been granted and every read has returned
+   * - DRAIN, FREE
+     - wait out the lookups that read a destroyed group, free its region
+   * - DONE
+     - strobe the code to the command unit
+
+A refusal goes from DISPATCH, ALLOC or COUNT_END straight to DONE, before any
+write. CREATE writes its buckets before the active group word, so the new word
+points only at empty buckets. DESTROY writes the group word all zero. REPLACE
+leaves the group word unchanged, and ADD and REMOVE write it with the new
+member count M'.
+
+6.3 Count pass
+--------------
+
+The count pass reads the B buckets of the group in ascending order. Its read
+data is registered, and in the next cycle the bucket member is compared with
+all 64 entries of the working set at once. A match raises that entry's count. A
+valid bucket without a match takes the next free entry with count 1, so entries
+stay in the order of first sight. The same cycle compares the bucket with m and
+m' and records the entry index of m. An entry beyond 64 would set an overflow
+flag, which the checker rules out and which refuses an ADD as limit.
+
+At the end of the pass the refusals are decided from the entry count n and the
+two flags, in the order of the specification. An ADD then appends m with count
+0 as entry n.
+
+6.4 Targets
+-----------
+
+``chn_ecmp_engine_div`` divides B by M' in 13 cycles, one quotient bit per
+cycle. ``chn_ecmp_engine_rank`` then walks the 64 entries in four pipeline
+stages: it selects the count of entry i, compares it with every entry in
+parallel, counts the entries that stay and rank ahead of i (larger count, or
+equal count and lower index), and sets the plus flag of i when that rank is
+below r. The walk takes 68 cycles. A removed or new entry never stays, so the
+targets are q + 1 for the r staying entries of highest rank, q for the other
+staying entries and the new entry, and 0 for a removed entry.
+
+PREPARE loads two flags per entry from the counts and targets: below (count
+under target) and above (count over target). The flags then follow every step
+of the rewrite pass without another compare against a full target.
+
+6.5 Rewrite pass
+----------------
+
+The rewrite pass reads the B buckets again, issuing reads as long as tokens are
+free, never waiting for data. Each bucket takes three registered steps after its
+data returns: the data register, the match against the working set, and the
+decision below. A decided write is queued with the bucket's address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Bucket is written when
+     - Data
+     - Counts
+   * - REMOVE, M' ≥ 1
+     - it holds m
+     - member of the receiver
+     - receiver up, m down
+   * - REMOVE, M' = 0
+     - it holds m
+     - empty
+     - m down
+   * - ADD
+     - the new count is under q, and the bucket is empty or its member is
+       above target
+     - m
+     - new entry up, donor down
+   * - REPLACE
+     - it holds m
+     - m'
+     - unchanged
+
+The receiver is the entry of lowest index whose below flag is set. It is kept
+in a register that is found from the next value of the below flags in every
+cycle, so the 64-entry search does not lie on the path of the decision. The
+first rewrite data returns at least nine cycles after PREPARE, long after the
+register has settled. The new entry's count is held in a counter of its own, so
+the ADD decision needs only a flag.
+
+6.6 Completion and drain
+------------------------
+
+After the last access of a command is queued, FINISH waits until no token is
+held, which is the cycle after the last grant and after the last read data. The
+status is then offered. For a DESTROY, DRAIN counts REGION_DRAIN_CYCLES (16)
+further cycles before FREE returns the region, which is at least
+ECMP_LATENCY + 4 cycles after the grant of the group-absent write. No lookup
+that read the old group word is then in the pipeline. The status follows one
+cycle after the release.
+
+6.7 Table accesses
+------------------
+
+The table below gives the accesses of each command on a group of B buckets.
+The engine wants a slot only while an access is queued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Group reads
+     - Bucket reads
+     - Bucket writes
+     - Group writes
+   * - CREATE
+     - 1
+     - 0
+     - B
+     - 1
+   * - DESTROY
+     - 1
+     - 0
+     - 0
+     - 1
+   * - ADD
+     - 1
+     - 2B
+     - q (B for the first member)
+     - 1
+   * - REMOVE
+     - 1
+     - 2B
+     - count of m
+     - 1
+   * - REPLACE
+     - 1
+     - 2B
+     - count of m
+     - 0
+   * - refused after the count pass
+     - 1
+     - B
+     - 0
+     - 0
+
+Outside the slot waits, a member change spends its time in the read latency
+of the group read and of the two passes, the three decision steps, the
+division and the rank walk, about 120 cycles in all. This is the part of the
+specification's bound T that lies beyond N cycles per access.
+
+6.8 Initialization
+------------------
+
+After reset the engine queues the 1,024 group writes, one per cycle while
+tokens are free, and raises ``maint_init_done`` when the last has been granted.
+With every slot given to the engine this takes about 1,030 cycles.
 
 7. Region Allocator
 ===================
 
-The region allocator hands out aligned regions of 64-bucket units and takes
-them back after a DESTROY.
+The region allocator (``chn_ecmp_region``) keeps one flop per 64-bucket unit,
+set while the unit is owned. The 1,024 flops are held as 16 blocks of 64 units.
+A region of the largest class (4,096 buckets) fills one block, and a region
+starts at a multiple of its size, so no region spans two blocks.
+
+7.1 Search
+----------
+
+A CREATE starts a walk over the 16 blocks in ascending order, one block per
+cycle, in three pipeline stages. The first registers the block's 64 flags. The
+second reduces them to the free regions of every class with an AND tree (level
+k of the tree holds 64 / 2\ :sup:`k` flags) and keeps the level of the
+requested class. The third takes the lowest free region of the first block that
+has one. The result is ready 19 cycles after the request, and it is the free
+region of the class with the lowest start, or full when no block has one.
+
+7.2 Take and release
+--------------------
+
+A region found is taken in the cycle in which the result is reported, by setting
+its flags. A DESTROY releases its region in the FREE state by clearing them.
+Only one command runs at a time, so a take and a release never meet, and the
+search sees no change while it walks. The free unit count starts at 1,024, and
+``maint_regs_free_buckets`` is that count times 64.
 
 8. Reset and Initialization
 ===========================
