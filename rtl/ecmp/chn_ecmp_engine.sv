@@ -245,7 +245,8 @@ module chn_ecmp_engine
     end
   end
 
-  // Decided writes go first, because their responses cannot wait
+  // A decided write goes ahead of a new access, because read data cannot be
+  // held back
   always_comb begin
     issue    = 1'b0;
     new_push = 1'b0;
