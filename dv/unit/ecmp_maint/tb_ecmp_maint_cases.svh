@@ -58,6 +58,9 @@
     // Multi-beat frames are answered once with the seq of their first beat
     send_frame(beat_of(ECMP_ADD, 9, 0, member_nh(2)), 2);
     send_frame(beat_of(ECMP_CREATE, 11, 64), 3);
+    gap_percent = 95;
+    send_frame(beat_of(ECMP_CREATE, 11, 64), 4);
+    gap_percent = 0;
     run(ECMP_ADD, 9, 0, member_nh(2));
 
     // The range check takes the GROUP_BASE of the transfer cycle

@@ -7,7 +7,6 @@
   // ===========================================================================
 
   frame_t          frame_q [$];
-  frame_t          frame_open;
   bit              frame_opened;
   int unsigned     frames_accepted;
   int unsigned     statuses_seen;
@@ -20,16 +19,14 @@
       if (outstanding() >= CMD_QUEUE_DEPTH + 1) begin
         fail($sformatf("command accepted with %0d commands unanswered", outstanding()));
       end
+      // A frame of several beats may be answered before its last beat, so it
+      // is queued at its first
       if (!frame_opened) begin
-        frame_open = '{beat: cmd_tdata, beats: 1, group_base: cfg_group_base, transfer_cycle: cycle};
-      end else begin
-        frame_open.beats++;
-      end
-      frame_opened <= !cmd_tlast;
-      if (cmd_tlast) begin
-        frame_q.push_back(frame_open);
+        frame_q.push_back('{beat: cmd_tdata, beats: cmd_tlast ? 1 : 2, group_base: cfg_group_base,
+                            transfer_cycle: cycle});
         frames_accepted++;
       end
+      frame_opened <= !cmd_tlast;
     end
   end
 

@@ -15,7 +15,7 @@
 
   typedef struct {
     logic [ECMP_CMD_W-1:0] beat;
-    int unsigned           beats;
+    int unsigned           beats;  // 2 stands for two or more
     logic [MEMBER_W-1:0]   group_base;
     longint unsigned       transfer_cycle;
   } frame_t;
