@@ -12,12 +12,14 @@ depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang -G NUM_PORTS=4 -G RPF=0 --top chn_fe_formal chn_pkg.sv chn_fifo.sv chn_fe_arb.sv chn_fe.sv chn_fe_formal.sv
+read_slang -G NUM_PORTS=4 -G RPF=0 --top chn_fe_formal chn_pkg.sv chn_fifo.sv chn_fe_port.sv chn_fe_share.sv chn_fe_arb.sv chn_fe.sv chn_fe_formal.sv
 prep -top chn_fe_formal
 
 [files]
 rtl/pkg/chn_pkg.sv
 rtl/common/chn_fifo.sv
+rtl/fe/chn_fe_port.sv
+rtl/fe/chn_fe_share.sv
 rtl/fe/chn_fe_arb.sv
 rtl/fe/chn_fe.sv
 formal/fe/chn_fe_formal.sv

@@ -88,13 +88,10 @@ module chn_fe
   // ===========================================================================
 
   logic    [NUM_PORTS-1:0]                   req_ready_q;
-  logic    [NUM_PORTS-1:0]                   req_transfer;
-  logic    [NUM_PORTS-1:0]                   req_in_valid_q;
-  logic    [NUM_PORTS-1:0][     QUEUE_W-1:0] req_in_data_q;
-  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] port_count_d;
-  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] port_count_q;
-  // Queue room and fill are watched by the bound checker only
+  // Input register, queue room and fill are watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_PORTS-1:0]                   req_in_valid_q;
+  logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] port_count_q;
   logic    [NUM_PORTS-1:0]                   queue_push_ready;
   logic    [NUM_PORTS-1:0][ QUEUE_CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -106,7 +103,6 @@ module chn_fe
   logic    [NUM_PORTS-1:0]                   arb_grant_onehot;
 
   assign lookup_req_ready = req_ready_q;
-  assign req_transfer     = lookup_req_valid & req_ready_q;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [QUEUE_W-1:0] queue_in;
@@ -119,65 +115,29 @@ module chn_fe
       assign queue_in = {lookup_req_vrf[p], lookup_req_addr[p], lookup_req_tag[p]};
     end
 
-    // Requests held by the port, input register included
-    always_comb begin
-      port_count_d[p] = port_count_q[p];
-      if (req_transfer[p] && !arb_grant_onehot[p]) begin
-        port_count_d[p] = port_count_q[p] + 1'b1;
-      end else if (!req_transfer[p] && arb_grant_onehot[p]) begin
-        port_count_d[p] = port_count_q[p] - 1'b1;
-      end
-    end
-
-    // Ready is registered and counts the input register, so a request it lets in always finds room in the queue.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        req_ready_q[p]    <= 1'b0;
-        req_in_valid_q[p] <= 1'b0;
-        port_count_q[p]   <= '0;
-      end else begin
-        req_ready_q[p]    <= init_done && port_count_d[p] != QUEUE_CNT_W'(QUEUE_DEPTH);
-        req_in_valid_q[p] <= req_transfer[p];
-        port_count_q[p]   <= port_count_d[p];
-      end
-    end
-
-    // The data register loads on ready alone to keep the valid input off its enables.
-    // A load without a transfer leaves req_in_valid_q low, so nothing reads it.
-    always_ff @(posedge clk) begin
-      if (req_ready_q[p]) begin
-        req_in_data_q[p] <= queue_in;
-      end
-    end
-
-    chn_fifo #(
-        .WIDTH(QUEUE_W),
-        .DEPTH(QUEUE_DEPTH)
-    ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(req_in_valid_q[p]),
-        .push_ready(queue_push_ready[p]),
-        .push_data (req_in_data_q[p]),
-        .pop_valid (queue_pop_valid[p]),
-        .pop_ready (arb_grant_onehot[p]),
-        .pop_data  (queue_pop_data[p]),
-        .count     (queue_count[p])
+    chn_fe_port #(
+        .WIDTH  (QUEUE_W),
+        .DEPTH  (QUEUE_DEPTH),
+        .CREDITS(CREDITS)
+    ) u_port (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .init_done       (init_done),
+        .req_valid       (lookup_req_valid[p]),
+        .req_ready       (req_ready_q[p]),
+        .req_data        (queue_in),
+        .credit_return   (lookup_credit_return[p]),
+        .head_valid      (queue_pop_valid[p]),
+        .head_data       (queue_pop_data[p]),
+        .head_grant      (arb_grant_onehot[p]),
+        .credit_count    (credit_q[p]),
+        .in_valid        (req_in_valid_q[p]),
+        .held_count      (port_count_q[p]),
+        .queue_push_ready(queue_push_ready[p]),
+        .queue_count     (queue_count[p])
     );
 
-    assign queue_head[p] = fe_req_t'(queue_pop_data[p]);
-
-    // Result credits
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        credit_q[p] <= CREDIT_CNT_W'(CREDITS);
-      end else if (arb_grant_onehot[p] && !lookup_credit_return[p]) begin
-        credit_q[p] <= credit_q[p] - 1'b1;
-      end else if (!arb_grant_onehot[p] && lookup_credit_return[p] && credit_q[p] != CREDIT_CNT_W'(CREDITS)) begin
-        credit_q[p] <= credit_q[p] + 1'b1;
-      end
-    end
-
+    assign queue_head[p]    = fe_req_t'(queue_pop_data[p]);
     assign port_eligible[p] = run_q && queue_pop_valid[p] && credit_q[p] != '0;
   end
 
@@ -185,38 +145,28 @@ module chn_fe
   // Merge slot reservation
   // ===========================================================================
 
-  logic               pair_second_q;
-  logic               lookup_any;
-  logic               slot_boundary;
-  logic [SHARE_W-1:0] share_count_q;
-  logic               share_wrap;
-  logic               merge_earned_q;
-  logic               merge_grant;
+  logic pair_second_q;
+  logic lookup_any;
+  logic slot_boundary;
+  logic merge_grant;
 
   assign lookup_any    = port_eligible != '0;
   assign slot_boundary = run_q && !pair_second_q;
-  assign share_wrap    = share_count_q >= cfg_merge_share - 1'b1;
 
-  // An earned slot takes the next boundary, an idle boundary goes to the merge
-  // engine without one.
-  assign merge_grant    = slot_boundary && merge_fe_want && (merge_earned_q || !lookup_any);
+  chn_fe_share #(
+      .SHARE_W(SHARE_W)
+  ) u_share (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_share    (cfg_merge_share),
+      .count_en     (run_q),
+      .slot_boundary(slot_boundary),
+      .lookup_any   (lookup_any),
+      .engine_want  (merge_fe_want),
+      .engine_grant (merge_grant)
+  );
+
   assign fe_merge_grant = merge_grant;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      share_count_q  <= '0;
-      merge_earned_q <= 1'b0;
-    end else begin
-      if (merge_fe_want && run_q) begin
-        share_count_q <= share_wrap ? '0 : share_count_q + 1'b1;
-      end
-      if (merge_fe_want && run_q && share_wrap) begin
-        merge_earned_q <= 1'b1;
-      end else if (merge_grant) begin
-        merge_earned_q <= 1'b0;
-      end
-    end
-  end
 
   // ===========================================================================
   // Lookup arbitration
