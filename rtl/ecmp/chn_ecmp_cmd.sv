@@ -96,7 +96,7 @@ module chn_ecmp_cmd
       ECMP_CREATE: begin
         unused_bad = (beat.member != '0) || (beat.new_member != '0);
         buckets_bad = (beat.buckets[15:GROUP_BUCKETS_W] != '0) || (beat.buckets[UNIT_SHIFT-1:0] != '0) ||
-            !$onehot(class_onehot);
+            (class_onehot == '0) || ((class_onehot & (class_onehot - 1'b1)) != '0);
       end
       ECMP_DESTROY: begin
         unused_bad = (beat.buckets != '0) || (beat.member != '0) || (beat.new_member != '0);
