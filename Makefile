@@ -56,22 +56,25 @@ ci: lint test elab formal mutants coverage
 # Lint
 # -----------------------------------------------------------------------------
 
-LINT_VARIANTS := $(foreach build,$(BUILDS),$(addprefix $(build)_,$(SIZES)))
+LINT_VARIANTS := $(foreach build,$(BUILDS),$(addprefix $(build)_,$(SIZES))) ecmp
 LINT_STAMPS   := $(foreach variant,$(LINT_VARIANTS),$(BUILD)/lint/$(variant).verilator.ok \
                    $(BUILD)/lint/$(variant).slang.ok)
+
+# The resolver has one size and its own simulation list
+sim_list_of = $(if $(filter ecmp,$(1)),rtl/ecmp_sim.f,$(SIM_LIST))
 
 lint: $(LINT_STAMPS)
 	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
 
 $(BUILD)/lint/%.verilator.ok: FORCE
 	@mkdir -p $(@D)
-	@$(call lint_verilator,$(call top_of,$(call build_of,$*)),rtl/$(call build_of,$*).f $(SIM_LIST),$(call params_of,$*),rtl/waivers.vlt) \
+	@$(call lint_verilator,$(call top_of,$(call build_of,$*)),rtl/$(call build_of,$*).f $(call sim_list_of,$*),$(call params_of,$*),rtl/waivers.vlt) \
 	  > $(@D)/$*.verilator.log 2>&1 || { cat $(@D)/$*.verilator.log; echo "lint: $* fails Verilator"; exit 1; }
 	@touch $@
 
 $(BUILD)/lint/%.slang.ok: FORCE
 	@mkdir -p $(@D)
-	@$(call lint_slang,$(call top_of,$(call build_of,$*)),rtl/$(call build_of,$*).f $(SIM_LIST),$(call params_of,$*),rtl/waivers.slang) \
+	@$(call lint_slang,$(call top_of,$(call build_of,$*)),rtl/$(call build_of,$*).f $(call sim_list_of,$*),$(call params_of,$*),rtl/waivers.slang) \
 	  > $(@D)/$*.slang.log 2>&1 || { cat $(@D)/$*.slang.log; echo "lint: $* fails slang"; exit 1; }
 	@touch $@
 
@@ -82,7 +85,7 @@ format:
 # Elaboration
 # -----------------------------------------------------------------------------
 
-ELAB_STAMPS := $(BUILDS:%=$(BUILD)/elab/%.ok)
+ELAB_STAMPS := $(BUILDS:%=$(BUILD)/elab/%.ok) $(BUILD)/elab/ecmp.ok
 
 elab: $(ELAB_STAMPS)
 	@echo "elab: $(words $(ELAB_STAMPS)) builds clean"

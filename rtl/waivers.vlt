@@ -9,3 +9,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/chn_pkg.sv"
 
 // The first synchronizer stage takes rst_n at its clear and a constant at its data input
 lint_off -rule SYNCASYNCNET -file "*rtl/common/chn_reset_sync.sv"
+
+// The resolver's package serves its units and testbenches, so some constants stay unread in the build
+lint_off -rule UNUSEDPARAM -file "*rtl/ecmp/chn_ecmp_pkg.sv"
+
+// The group range check compares only the select bits above the group number
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*next_hop*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*group_base*"
