@@ -214,8 +214,13 @@ module chn_ecmp_regs
       dec_rdata  = 32'(maint_regs_groups);
     end
 
+    // Selected by comparison, because the counter count is not a power of two
     if (dec_target == REG_COUNTER) begin
-      dec_rdata = counter_value[dec_counter];
+      for (int k = 0; k < COUNTERS; k++) begin
+        if (dec_counter == COUNTER_ID_W'(k)) begin
+          dec_rdata = counter_value[k];
+        end
+      end
     end
   end
 
