@@ -563,4 +563,31 @@ listed below.
 
 Every unit has a checker module in ``rtl/chk``, bound to it by a bind file and
 listed in ``rtl/ecmp_sim.f``. The checkers hold the concurrent assertions on the
-unit's handshakes, queues and invariants.
+unit's handshakes, queues and invariants. Those of the front end, the pipeline
+and the registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Properties
+   * - ``chn_ecmp_fe_chk``
+     - request held while not ready, held count equal to queue fill plus input
+       register, ready exactly while the running port has room, no grant from
+       an empty queue or without a credit, credits never above ``CREDITS``, one
+       slot per cycle, engine slots only when wanted, every idle slot to a
+       waiting engine, an engine slot within 32 cycles, no lookup before
+       initialization, a port granted within 8 cycles at equal weights
+   * - ``chn_ecmp_pipe_chk``
+     - one lookup or one access per slot, group accesses inside the group
+       table, no group read for a next hop outside the range, no bucket access
+       without a group read or an access, engine read data exactly
+       ``MAINT_RSP_DELAY`` cycles after its grant and never without a read,
+       every result on its own port exactly 12 cycles after the accept with its
+       tag and group flag, pass-through results unchanged, unresolved results
+       with next hop 0, counter events equal to the results
+   * - ``chn_ecmp_regs_chk``
+     - APB4 sequencing, one-cycle access phase, ``apb_pslverr`` only in an
+       access phase, configuration changed only by a write without error and
+       always legal, counters cleared by a write and otherwise counting their
+       events
