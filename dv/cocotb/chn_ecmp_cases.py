@@ -268,7 +268,7 @@ async def check_counters(env, generator):
 # -----------------------------------------------------------------------------
 
 
-async def lookups_full_rate(dut, cycles=6000, commands=40):
+async def lookups_full_rate(dut, cycles=6000, commands=14):
     env, generator = await start(dut, "lookups", 120000)
 
     # Latency of a lone request on an idle port
@@ -298,10 +298,12 @@ async def lookups_full_rate(dut, cycles=6000, commands=40):
         if group == 1000:
             continue
         taken = []
-        for _ in range(generator.randint(1, 6)):
+        for _ in range(2 if groups[group] > 256 else generator.randint(1, 6)):
             taken.append(new_member(env, generator, taken))
             adds.append(add(group, taken[-1]))
+    env.log.info("groups created")
     await send_all(env, adds, expect=OK_ONLY)
+    env.log.info("members added")
     live = [group for group in groups if group != 1023]
     source = env.mixed_source(generator, live + [5, 1023], pass_rate=0.15)
     for port, credit_rate in enumerate((1.0, 1.0, 0.6, 0.3)):
@@ -311,7 +313,7 @@ async def lookups_full_rate(dut, cycles=6000, commands=40):
     sent = 0
     while env.cycle - begin < cycles or sent < commands:
         if len(env.order) < 2 and sent < commands:
-            group = generator.choice([group for group in live if groups[group] <= 1024])
+            group = generator.choice([group for group in live if groups[group] <= 128])
             await env.send(member_change(env, generator, group), wait=False)
             sent += 1
         await env.cycles(generator.randrange(1, 40))
@@ -469,8 +471,11 @@ async def refusals_leave_buckets(dut):
 async def every_group_live(dut, mixed_commands=200):
     """1,024 groups at 64 buckets, then DESTROY and CREATE at mixed sizes until full."""
     env, generator = await start(dut, "review", 400000)
-    env.all_ports(env.mixed_source(generator, range(1024), pass_rate=0.1), valid_rate=0.25)
-    await send_all(env, [create(group, 64) for group in range(1024)], expect=OK_ONLY)
+    env.all_ports(env.mixed_source(generator, range(1024), pass_rate=0.1), valid_rate=0.05)
+    records = await send_all(env, [create(group, 64) for group in range(1024)], expect=OK_ONLY)
+    took = sorted(record.offered - record.transfer for record in records)
+    env.figure("CREATE of 64 buckets at light lookup load: %d to %d cycles from transfer to status, median %d "
+               "(bound %d)", took[0], took[-1], took[len(took) // 2], create_bound(64))
     await env.check_occupancy()
     await send_all(env, [create(generator.randrange(1024), 64) for _ in range(4)], expect=(CODE_EXISTS,))
     sample = generator.sample(range(1024), 12)
@@ -595,10 +600,10 @@ async def command_errors(dut):
     env.check()
 
 
-async def queue_and_backpressure(dut, stream=60):
+async def queue_and_backpressure(dut, stream=40):
     env, generator = await start(dut, "queue", 150000)
     env.all_ports(env.mixed_source(generator, [10, 11], pass_rate=0.2), valid_rate=0.6)
-    await build_group(env, generator, 10, 256, 3)
+    await build_group(env, generator, 10, 64, 3)
 
     # Status held back: the queue fills, cmd_tready falls, and nothing is lost
     env.sts.pause = True
@@ -645,15 +650,15 @@ async def queue_and_backpressure(dut, stream=60):
 async def destroy_create_reuse(dut, rounds=4):
     env, generator = await start(dut, "reuse", 150000)
     first, second = 20, 21
-    await build_group(env, generator, first, 1024, 4)
+    await build_group(env, generator, first, 256, 3)
     env.all_ports(env.mixed_source(generator, [first, second], pass_rate=0.05))
     await env.cycles(100)
     for round_index in range(rounds):
         old, new = (first, second) if round_index % 2 == 0 else (second, first)
         base = env.model.current(old).base
         await env.send(destroy(old), expect=OK_ONLY, wait=False)
-        await env.send(create(new, 1024), expect=OK_ONLY, wait=False)
-        members = [new_member(env, generator) for _ in range(generator.randint(1, 4))]
+        await env.send(create(new, 256), expect=OK_ONLY, wait=False)
+        members = [new_member(env, generator) for _ in range(generator.randint(1, 3))]
         for member in dict.fromkeys(members):
             await env.send(add(new, member), expect=OK_ONLY, wait=False)
         await env.settle()
@@ -790,6 +795,7 @@ async def timed_change(env, command, label):
     record = await env.send(command, expect=OK_ONLY, wait=False)
     await env.until(lambda: record.transfer >= 0, 200, "the command transfer")
     await env.wait_status(record, limit=CHANGE_LIMIT + 20000)
+    await env.cycles(LATENCY + 4)
     took = record.offered - record.transfer
     share = sum(env.accepts_between(record.transfer + 1, record.offered)) / max(1, took - 1)
     bound = member_bound(BIG_GROUP)

@@ -6,7 +6,7 @@ import logging
 import os
 import random
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
@@ -14,7 +14,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from chn_env import CLOCK_NS, PackedPorts, TestFailure, read_bit, read_word
+from chn_env import CLOCK_NS, Env, PackedPorts, PortState, TestFailure, read_bit, read_word
 from chn_ecmp_model import RegisterMap, Registers, Resolver, Status, code_name
 from chn_ecmp_model import registers as reg
 from chn_ecmp_model.commands import GROUP_SELECT, GROUPS
@@ -66,24 +66,9 @@ class CommandRecord:
 
 
 @dataclass
-class PortState:
-    source: object = None
-    valid_rate: float = 1.0
-    credit_rate: float = 1.0
-    offer: Lookup = None
-    pending: deque = field(default_factory=deque)
-    owed: int = 0
-    tag: int = 0
-    results: int = 0
+class EcmpPortState(PortState):
     resolved: int = 0
     unresolved: int = 0
-    returns: list = field(default_factory=list)
-    return_index: int = 0
-    last_accept: int = -(10**9)
-    latencies: list = field(default_factory=list)
-    waits: list = field(default_factory=list)
-    accepts: list = field(default_factory=list)
-    transfer_at_ready: bool = False
     first_ready: int = None
 
 
@@ -92,7 +77,9 @@ class PortState:
 # -----------------------------------------------------------------------------
 
 
-class EcmpEnv:
+class EcmpEnv(Env):
+    """The LPM testbench's generic steps, on the resolver's ports and model."""
+
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
@@ -125,7 +112,7 @@ class EcmpEnv:
         self.rsp_nh = PackedPorts(dut.lookup_rsp_nh, PORTS, 14)
         self.rsp_tag = PackedPorts(dut.lookup_rsp_tag, PORTS, 8)
         self.drive_groups = [self.req_valid, self.req_nh, self.req_hash, self.req_tag, self.credit]
-        self.port = [PortState() for _ in range(PORTS)]
+        self.port = [EcmpPortState() for _ in range(PORTS)]
 
     # -------------------------------------------------------------------------
     # Start and reset
@@ -156,20 +143,6 @@ class EcmpEnv:
         cocotb.start_soon(self._run())
         await self.reset(reset_cycles, wait_ready)
 
-    async def reset(self, cycles=8, wait_ready=True):
-        self.dut.rst_n.value = 0
-        self.cmd.clear()
-        await self.cycles(cycles)
-        self.dut.rst_n.value = 1
-        if wait_ready:
-            await self.wait_ready()
-
-    async def wait_ready(self, limit=INIT_LIMIT + 100):
-        while self.ready_cycle is None:
-            await RisingEdge(self.dut.clk)
-            if self.reset_release is not None and self.cycle - self.reset_release > limit:
-                raise TestFailure(f"ports not ready {limit} cycles after reset")
-
     def _reset_model(self):
         self.model = Resolver()
         self.registers = Registers(self.map)
@@ -179,26 +152,12 @@ class EcmpEnv:
         self.apb_accesses = []
         self.sts_valid_seen = False
 
-    async def cycles(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk)
-
     async def until(self, condition, limit, what):
         start = self.cycle
         while not condition():
             await RisingEdge(self.dut.clk)
             if self.cycle - start > limit:
                 raise TestFailure(f"{what} not seen within {limit} cycles")
-
-    def error(self, text):
-        self.errors.append(f"cycle {self.cycle}: {text}")
-        self.log.error("cycle %d: %s", self.cycle, text)
-        if len(self.errors) >= ERROR_LIMIT:
-            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
-
-    def check(self):
-        if self.errors:
-            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
     def figure(self, text, *arguments):
         """A measured figure, on a line of its own that starts with 'figure:'."""
@@ -215,28 +174,9 @@ class EcmpEnv:
     def group_nh(self, group):
         return self.group_base | group
 
-    def traffic(self, port, source, valid_rate=1.0, credit_rate=1.0):
-        """source() gives (nh, hash), or None to pause."""
-        state = self.port[port]
-        state.source = source
-        state.valid_rate = valid_rate
-        state.credit_rate = credit_rate
-
     def all_ports(self, source, valid_rate=1.0, credit_rate=1.0):
         for port in range(PORTS):
             self.traffic(port, source, valid_rate, credit_rate)
-
-    def stop_traffic(self):
-        for state in self.port:
-            state.source = None
-
-    def lookups_idle(self):
-        return all(state.offer is None and not state.pending for state in self.port)
-
-    async def drain_lookups(self, limit=LOOKUP_WATCH):
-        self.stop_traffic()
-        await self.until(self.lookups_idle, limit, "the end of every lookup")
-        await self.cycles(2)
 
     def mixed_source(self, generator, groups, pass_rate=0.2):
         """Random hashes over the named groups, with pass-through next hops."""
@@ -353,41 +293,15 @@ class EcmpEnv:
         await self.drain_commands()
         await self.cycles(2)
 
-    def set_status_backpressure(self, ready_rate):
-        if ready_rate >= 1.0:
-            self.sts.clear_pause_generator()
-            self.sts.pause = False
-            return
-        generator = self.rng
-
-        def pauses():
-            while True:
-                yield generator.random() >= ready_rate
-
-        self.sts.set_pause_generator(pauses())
-
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
-
-    async def read(self, address, error=False):
-        value = await self.apb.read(address)
-        self._check_response(address, False, error)
-        return value
 
     async def write(self, address, data, strobe=0xF, error=None):
         if error is None:
             error = self.map.refused(address, data, strobe, self.registers.values.get(address & ~3, 0))
         await self.apb.write(address, data, strb=strobe)
         self._check_response(address, True, error)
-
-    def _check_response(self, address, write, error):
-        access = self.apb_accesses[-1] if self.apb_accesses else None
-        kind = "write" if write else "read"
-        if access is None or access[1] != address & ~3 or access[2] != int(write):
-            self.error(f"APB {kind} of {self.map.name(address)} not seen by the monitor")
-        elif bool(access[5]) != error:
-            self.error(f"APB {kind} of {self.map.name(address)}: pslverr {access[5]}, expected {int(error)}")
 
     async def manual_access(self, address, write=False, data=0, strobe=0xF):
         """One APB access driven by hand, its setup phase in the current cycle.
@@ -449,6 +363,9 @@ class EcmpEnv:
             await RisingEdge(dut.clk)
             self.cycle += 1
             if self.cycle_limit is not None and self.cycle > self.cycle_limit:
+                head = self.order[0] if self.order else None
+                if head is not None:
+                    self.log.error("oldest command without status: %s, transferred in %d", head.command, head.transfer)
                 self.error(f"watchdog: the test ran past {self.cycle_limit} cycles")
                 raise TestFailure(f"watchdog: the test ran past {self.cycle_limit} cycles")
             self._drive()
@@ -504,17 +421,6 @@ class EcmpEnv:
                 self.error(f"ports not ready {READY_AFTER} cycles after the first (lookup ports {late} late, "
                            f"command ready in {self.cmd_first_ready})")
 
-    def _check_quiet(self, when):
-        dut = self.dut
-        for name, value in (
-            ("lookup_req_ready", read_word(dut.lookup_req_ready)[0]),
-            ("lookup_rsp_valid", read_word(dut.lookup_rsp_valid)[0]),
-            ("cmd_tready", read_bit(dut.cmd_tready)),
-            ("sts_tvalid", read_bit(dut.sts_tvalid)),
-        ):
-            if value != 0:
-                self.error(f"{name} is {value} {when}")
-
     def _enter_reset(self):
         self.in_reset = True
         self.ready_cycle = None
@@ -559,8 +465,11 @@ class EcmpEnv:
         group = self.rsp_group.read()
         nh = self.rsp_nh.read()
         tag = self.rsp_tag.read()
-        if self.rsp_resolved.unknown or self.rsp_group.unknown or self.rsp_nh.unknown:
-            self.error("a result has unknown bits")
+        for vector in (self.rsp_resolved, self.rsp_group, self.rsp_nh, self.rsp_tag):
+            if vector.unknown:
+                for port in unknown_ports(vector):
+                    if valid[port]:
+                        self.error(f"port {port}: a result has unknown bits")
         accept = self.cycle - LATENCY
         for port, state in enumerate(self.port):
             if not valid[port]:
@@ -594,19 +503,7 @@ class EcmpEnv:
     def _check_timing(self, port, state, lookup, accept):
         if accept < lookup.transfer + ISSUE_DELAY:
             self.error(f"port {port}: result {self.cycle - lookup.transfer} cycles after the transfer")
-        if accept <= state.last_accept:
-            self.error(f"port {port}: two results within one slot")
-        returned = state.return_index
-        while returned < len(state.returns) and state.returns[returned] <= accept:
-            returned += 1
-        state.return_index = returned
-        if state.results > CREDITS + returned:
-            self.error(f"port {port}: accepted without a credit ({state.results} taken, {returned} returned)")
-        head = max(lookup.transfer + ISSUE_DELAY, state.last_accept + 1)
-        state.latencies.append(self.cycle - lookup.transfer)
-        state.waits.append(accept - head)
-        state.accepts.append(accept)
-        state.last_accept = accept
+        super()._check_timing(port, state, lookup, accept)
 
     # -------------------------------------------------------------------------
     # Command and status monitors
@@ -616,11 +513,18 @@ class EcmpEnv:
         if not cmd_ready or not read_bit(self.dut.cmd_tvalid):
             return
         word, unknown = read_word(self.dut.cmd_tdata)
+        last = read_bit(self.dut.cmd_tlast)
         self.cmd_beats.append(word)
-        if not read_bit(self.dut.cmd_tlast):
+        if last:
+            beats = self.cmd_beats
+            self.cmd_beats = []
+            if len(beats) > 1:
+                return
+        elif len(self.cmd_beats) == 1:
+            # The frame is malformed from its first beat on, and may be answered before its last
+            beats = self.cmd_beats + [None]
+        else:
             return
-        beats = self.cmd_beats
-        self.cmd_beats = []
         entry = self.model.transfer(self.cycle, beats)
         record = next((item for item in self.order if item.transfer < 0), None)
         if record is None or record.command.seq != entry.command.seq:
@@ -692,10 +596,6 @@ class EcmpEnv:
     # Summaries
     # -------------------------------------------------------------------------
 
-    def latency_summary(self):
-        values = [latency for state in self.port for latency in state.latencies]
-        return (min(values), max(values)) if values else (None, None)
-
     def accepts_between(self, begin, end):
         return [sum(1 for accept in state.accepts if begin <= accept < end) for state in self.port]
 
@@ -703,6 +603,16 @@ class EcmpEnv:
         state = self.port[port]
         waits = [wait for wait, accept in zip(state.waits, state.accepts) if begin <= accept < end]
         return max(waits) if waits else None
+
+
+def unknown_ports(vector):
+    text = str(vector.handle.value).lower()
+    ports = []
+    for port in range(vector.ports):
+        low = len(text) - (port + 1) * vector.width
+        if any(bit in "xz" for bit in text[low : low + vector.width]):
+            ports.append(port)
+    return ports
 
 
 def format_result(result):

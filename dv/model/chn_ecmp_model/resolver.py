@@ -71,7 +71,7 @@ class Resolver:
     # -------------------------------------------------------------------------
 
     def transfer(self, cycle, beats):
-        """A frame whose last beat transferred in cycle; beats are the tdata words."""
+        """A command frame that transferred in cycle; only its first tdata word and its length are read."""
         command = Command.decode(beats[0])
         reason = malformed_reason(beats[0], len(beats), self.group_base.at(cycle))
         outcome = self.tables.execute(command, malformed=reason is not None)
