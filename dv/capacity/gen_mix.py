@@ -41,10 +41,14 @@
 # delete carries the fallback that the table gives once the commands before it
 # have committed, so the run counts on every earlier churn command going
 # through, refused ones being sent again.
+#
+# A burst closes the run: a /1 of VRF 0, then while it is merged in group
+# steps a /17 in the busiest site block of each of the other 15 VRFs.
 
 import argparse
 import random
 import sys
+from collections import Counter
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "cases"))
@@ -54,6 +58,7 @@ SEEDS = {
     "capacity_mix": 0x5EED0801,
     "capacity_lookups": 0x5EED0802,
     "capacity_churn": 0x5EED0803,
+    "capacity_burst": 0x5EED0804,
 }
 
 ROUTES = 65536
@@ -408,9 +413,30 @@ class ChurnPlan:
         return kind, vrf, length, word
 
 
-def churn_commands(table, count):
-    plan = ChurnPlan(table)
+def churn_commands(plan, count):
     return [plan.pick(seq) for seq in range(count)]
+
+
+# -----------------------------------------------------------------------------
+# Burst of short entries beside a long one
+# -----------------------------------------------------------------------------
+
+
+def burst_commands(plan):
+    """A /1 of VRF 0, then a /17 in the busiest site block of every other VRF.
+
+    The /17 takes the upper half of the block, where the loopback /32s and the
+    link /30s and /31s sit, so its merge rewrites chunk covers.
+    """
+    generator = random.Random(SEEDS["capacity_burst"])
+    long_prefix = 0 if (0, 1) not in plan.live[0] else 0x80000000
+    commands = [("add", 0, 1, command(0, 0, long_prefix, 1, generator.randrange(1, NH_LIMIT)))]
+    for vrf in range(1, NUM_VRF):
+        counts = Counter(prefix & mask(16) for prefix, length in plan.live[vrf] if length >= 17)
+        block = max(sorted(counts), key=lambda key: counts[key])
+        prefix = block | 0x8000 if (block | 0x8000, 17) not in plan.live[vrf] else block
+        commands.append(("add", vrf, 17, command(vrf, vrf, prefix, 17, generator.randrange(1, NH_LIMIT))))
+    return commands
 
 
 def churn_text(commands):
@@ -452,6 +478,7 @@ def main():
     parser.add_argument("--lookups", type=int, default=LOOKUPS)
     parser.add_argument("--loaded", type=int, help="routes the run sends, where the lookups are drawn from")
     parser.add_argument("--churn", type=int, default=0, help="churn commands after the load")
+    parser.add_argument("--burst", action="store_true", help="short entries of 15 VRFs beside a /1 after the churn")
     arguments = parser.parse_args()
 
     if arguments.routes > ROUTES or arguments.routes < 4 * NUM_VRF:
@@ -476,12 +503,22 @@ def main():
     text = histogram_text(table)
 
     # Churn commands with seq equal to the line number
+    plan = ChurnPlan(table[:loaded])
     if arguments.churn:
-        commands = churn_commands(table[:loaded], arguments.churn)
+        commands = churn_commands(plan, arguments.churn)
         with open(arguments.out / "churn.hex", "w") as churn:
             for _, _, _, word in commands:
                 churn.write(f"{word:032x}\n")
         text += "\n" + churn_text(commands)
+    if arguments.burst:
+        commands = burst_commands(plan)
+        with open(arguments.out / "burst.hex", "w") as burst:
+            for _, _, _, word in commands:
+                burst.write(f"{word:032x}\n")
+        text += "\nBurst after the churn\n\n" + "".join(
+            f"  VRF {vrf:<3d} {word >> 56 & 255}.{word >> 48 & 255}.{word >> 40 & 255}.{word >> 32 & 255}/{length}\n"
+            for _, vrf, length, word in commands
+        )
     (arguments.out / "mix.txt").write_text(text)
 
 

@@ -20,6 +20,12 @@ UPDATE_PERIOD = 4000
 UPDATE_LIMIT = 16000
 LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
 TARGET_CLASS = (16, 24)
+
+# Bound of the interface specification, section 9: one step of the long entry,
+# then the merge of every short entry up to and including the last
+STEP_BOUND = 1300
+MERGE_BOUND = 1756
+RESERVE_RETURN = 2700
 OPCODES = {1: "add", 2: "modify", 3: "delete"}
 
 
@@ -71,6 +77,12 @@ class Results:
         self.churn_ports = {}
         self.churn_pools = {}
         self.churn_summary = None
+        self.burst_start = None
+        self.burst_skipped = False
+        self.burst_statuses = []
+        self.burst_retired = {}
+        self.burst_unretired = []
+        self.burst_summary = None
         if not path.is_file():
             self.problems.append(f"no results file {path}")
             return
@@ -134,6 +146,21 @@ class Results:
             self.churn_pools[int(values[0])] = (int(values[1]), int(values[2]))
         elif kind == "sustained-summary":
             self.churn_summary = dict(field.split("=", 1) for field in values)
+        elif kind == "burst_start":
+            self.burst_start = tuple(int(value) for value in values[:4])
+        elif kind == "burst_skipped":
+            self.burst_skipped = True
+        elif kind == "burst_status":
+            self.burst_statuses.append(tuple(int(value) for value in values[:5]))
+        elif kind == "burst_retire":
+            command, length, commit, took = (int(value) for value in values[:4])
+            if command in self.burst_retired:
+                raise ValueError("retired twice")
+            self.burst_retired[command] = (length, commit, took)
+        elif kind == "burst_unretired":
+            self.burst_unretired.append(int(values[0]))
+        elif kind == "burst-summary":
+            self.burst_summary = dict(field.split("=", 1) for field in values)
         else:
             raise ValueError(kind)
 
@@ -313,6 +340,75 @@ def churn_section(lines, results, churn, failures):
     return " ".join(f"{name}={value}" for name, value in summary.items()) if summary else None
 
 
+def burst_section(lines, results, burst, failures):
+    """Retire times of short entries of 15 VRFs committed while a /1 is merged."""
+    if not burst:
+        lines.append("The run sent no burst.")
+        return None
+    if results.burst_skipped:
+        failures.append("the burst was skipped, because the delta buffer did not drain after the load")
+        lines.append("The burst was not run, because the delta buffer did not drain after the load.")
+        return None
+    if results.burst_start is None:
+        failures.append("the burst did not start")
+        lines.append("The burst did not start.")
+        return None
+    count, wait, bound, _ = results.burst_start
+    expected_bound = STEP_BOUND + (burst - 1) * MERGE_BOUND
+    if (count, bound) != (burst, expected_bound):
+        failures.append(f"the burst ran {count} commands against a bound of {bound}, not {burst} and {expected_bound}")
+
+    refused = [status for status in results.burst_statuses if status[4] != 0]
+    short = {command: entry for command, entry in results.burst_retired.items() if length_class(entry[0]) == TARGET_CLASS}
+    worst = max((took for _, _, took in short.values()), default=None)
+    long_entry = results.burst_retired.get(0)
+    if len(results.burst_statuses) != burst:
+        failures.append(f"{len(results.burst_statuses)} of {burst} burst statuses came back")
+    if refused:
+        failures.append(f"{len(refused)} of {len(results.burst_statuses)} burst commands refused")
+    if results.burst_unretired or len(results.burst_retired) != burst:
+        failures.append(f"{len(results.burst_retired)} of {burst} burst entries retired")
+    if worst is None:
+        failures.append("no /16 to /24 burst entry retired")
+    elif worst > bound:
+        failures.append(f"a /16 to /24 burst entry retired {worst} cycles after its commit, over the bound of {bound}")
+
+    summary = results.burst_summary
+    if summary is None:
+        failures.append("the testbench printed no burst-summary line")
+        summary = {}
+    elif summary.get(f"worst_{class_name(*TARGET_CLASS)}") != (str(worst) if worst is not None else "none"):
+        failures.append(f"burst-summary gives worst {summary.get(f'worst_{class_name(*TARGET_CLASS)}')}, "
+                        f"the results give {worst}")
+
+    lines.append(
+        f"After the churn a /1 of VRF 0 was committed and, {wait} cycles later while it was merged in group "
+        f"steps, a /17 in each of the other {burst - 1} VRFs, one after the other, with every lookup port "
+        "offering a request in every cycle. The bound is that of the interface specification, section 9, for "
+        f"the last of {burst - 1} short entries taken behind one step: {STEP_BOUND} + {burst - 1} x {MERGE_BOUND} "
+        f"= {expected_bound} cycles, and {RESERVE_RETURN} more for every term that borrows a reserve page. The "
+        f"specification's {UPDATE_LIMIT}-cycle figure applies at the sustained rate (section 3)."
+    )
+    lines.append("")
+    rows = [
+        ("commands", len(results.burst_statuses)),
+        ("statuses ok", sum(1 for status in results.burst_statuses if status[4] == 0)),
+        ("/16 to /24 entries retired", len(short)),
+        ("worst /16 to /24 retire, cycles", worst if worst is not None else "-"),
+        ("bound, cycles", bound),
+        ("verdict", "-" if worst is None else "within" if worst <= bound else "over"),
+        ("/1 retire, cycles", long_entry[2] if long_entry else "-"),
+        ("cycles of the burst", results.cycles.get("burst", "-")),
+    ]
+    lines += table_text(("Item", "Value"), rows)
+    if short:
+        lines += ["", "The table below lists each short entry in the order of its commit.", ""]
+        rows = [(command, f"/{length}", commit, took) for command, (length, commit, took) in
+                sorted(short.items(), key=lambda item: item[1][1])]
+        lines += table_text(("Command", "Length", "Commit cycle", "Retire cycles"), rows)
+    return " ".join(f"{name}={value}" for name, value in summary.items()) if summary else None
+
+
 def main():
     parser = argparse.ArgumentParser(description="Capacity run check and pool fill report")
     parser.add_argument("--routes", required=True, type=Path)
@@ -324,6 +420,7 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--checkers", type=int, choices=(0, 1), default=1)
     parser.add_argument("--churn", type=int, default=0, help="churn commands the run was to send after the load")
+    parser.add_argument("--burst", type=int, default=0, help="burst commands the run was to send after the churn")
     parser.add_argument(
         "--assertion-pattern",
         required=True,
@@ -383,6 +480,8 @@ def main():
         lines[-1] += (
             " After the lookup sample the run sent sustained updates at full lookup load, as described in section 3."
         )
+    if arguments.burst:
+        lines[-1] += " A burst of short entries beside a long one followed, as described in section 4."
 
     section(lines, "1. Run")
     rows = [
@@ -452,7 +551,10 @@ def main():
     section(lines, "3. Sustained churn")
     churn_line = churn_section(lines, results, arguments.churn, failures)
 
-    section(lines, "4. Usage by VRF")
+    section(lines, "4. Short entries beside a long one")
+    burst_line = burst_section(lines, results, arguments.burst, failures)
+
+    section(lines, "5. Usage by VRF")
     if len(results.usage) != NUM_VRF * len(POOLS):
         failures.append("the POOL_USAGE registers were not all read")
     per_vrf = Counter(route["vrf"] for index, route in enumerate(routes[:count]) if index not in results.refused)
@@ -465,7 +567,7 @@ def main():
     lines.append("")
     lines += table_text(("VRF", "Routes") + POOLS, rows)
 
-    section(lines, "5. Growth")
+    section(lines, "6. Growth")
     if results.growth:
         rows = []
         for answered in sorted(results.growth):
@@ -483,7 +585,7 @@ def main():
     else:
         lines.append("No growth samples were taken.")
 
-    section(lines, "6. Lookup sample")
+    section(lines, "7. Lookup sample")
     tables = build_tables(routes, count, results.refused)
     mismatches = []
     for index, vrf, address, hit, nh, length in results.lookups:
@@ -509,7 +611,7 @@ def main():
         ]
         lines += table_text(("Lookup", "VRF", "Address", "Expected hit/nh/len", "Seen hit/nh/len"), rows)
 
-    section(lines, "7. Refused commands")
+    section(lines, "8. Refused commands")
     if results.refused:
         rows = []
         for index in sorted(results.refused)[:LISTED_MISMATCHES]:
@@ -529,7 +631,7 @@ def main():
     else:
         lines.append("No command was refused.")
 
-    section(lines, "8. Assertion failures")
+    section(lines, "9. Assertion failures")
     if not arguments.checkers:
         lines.append("The bound checkers were not compiled into this run.")
     elif assertion_failures:
@@ -542,7 +644,7 @@ def main():
     else:
         lines.append("No assertion failed.")
 
-    section(lines, "9. Verdict")
+    section(lines, "10. Verdict")
     fits = results.ended and statuses[0] == count == len(routes) and not results.refused
     if fits:
         lines.append(f"All {count} routes of the mix fit the default pools and every status was ok.")
@@ -550,6 +652,8 @@ def main():
         lines.append(f"The run does not show that all {len(routes)} routes of the mix fit the default pools.")
     if churn_line:
         lines += ["", f"Sustained churn: {churn_line}"]
+    if burst_line:
+        lines += ["", f"Burst beside a /1: {burst_line}"]
     if failures:
         lines += ["", "The run failed these checks:", ""]
         lines += [f"* {failure}" for failure in failures]
@@ -561,6 +665,8 @@ def main():
     print(f"capacity: report in {arguments.out}")
     if churn_line:
         print(f"capacity: sustained-summary {churn_line}")
+    if burst_line:
+        print(f"capacity: burst-summary {burst_line}")
     for failure in failures:
         print(f"capacity: {failure}")
     sys.exit(1 if failures else 0)

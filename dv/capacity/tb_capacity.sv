@@ -128,6 +128,8 @@ module tb;
   bit                  trace;
 
   // Churn after the load
+  typedef longint class_times_t[NUM_CLASSES];
+
   typedef struct {
     int unsigned command;
     int unsigned length;
@@ -136,32 +138,45 @@ module tb;
     longint      commit;
   } pending_t;
 
-  logic        [127:0] churn                [  MAX_CHURN];
-  string               churn_file;
-  int unsigned         churn_count = 0;
-  int unsigned         churn_period;
-  int unsigned         retire_limit;
-  int unsigned         churn_drain_cycles;
-  bit                  churning = 1'b0;
-  bit                  churn_lookups = 1'b0;
-  bit                  churn_polling = 1'b0;
-  int unsigned         churn_sent = 0;
-  int unsigned         churn_retried = 0;
-  int unsigned         churn_codes          [          4];
-  int unsigned         churn_ok = 0;
-  int unsigned         churn_over = 0;
-  int unsigned         churn_peak = 0;
-  longint              churn_worst          [NUM_CLASSES];
-  int unsigned         churn_issued         [  NUM_PORTS];
-  int unsigned         churn_returned       [  NUM_PORTS];
-  longint              churn_stalls         [  NUM_PORTS];
-  pending_t            churn_pending        [          $];
-  int unsigned         slot_command         [  MAX_CHURN];
-  bit                  slot_answered        [  MAX_CHURN];
-  logic        [  2:0] slot_code            [  MAX_CHURN];
+  logic         [127:0] churn                [MAX_CHURN];
+  string                churn_file;
+  int unsigned          churn_count = 0;
+  int unsigned          churn_period;
+  int unsigned          retire_limit;
+  int unsigned          churn_drain_cycles;
+  bit                   churning = 1'b0;
+  bit                   churn_lookups = 1'b0;
+  bit                   churn_polling = 1'b0;
+  int unsigned          churn_sent = 0;
+  int unsigned          churn_retried = 0;
+  int unsigned          churn_codes          [        4];
+  int unsigned          churn_ok = 0;
+  int unsigned          churn_over = 0;
+  int unsigned          churn_peak = 0;
+  class_times_t         churn_worst;
+  int unsigned          churn_issued         [NUM_PORTS];
+  int unsigned          churn_returned       [NUM_PORTS];
+  longint               churn_stalls         [NUM_PORTS];
+  pending_t             churn_pending        [        $];
+  int unsigned          slot_command         [MAX_CHURN];
+  int unsigned          churn_loaded;
+  bit                   slot_answered        [MAX_CHURN];
+  logic         [  2:0] slot_code            [MAX_CHURN];
 
-  int                  passed = 0;
-  int                  failed = 0;
+  // Short entries of every other VRF beside a long one, after the churn
+  localparam int unsigned STEP_BOUND = 1300;
+  localparam int unsigned MERGE_BOUND = 1756;
+
+  string        burst_file;
+  int unsigned  burst_count = 0;
+  int unsigned  burst_wait;
+  int unsigned  burst_drain_cycles;
+  int unsigned  burst_bound;
+  bit           bursting = 1'b0;
+  class_times_t burst_worst;
+
+  int           passed = 0;
+  int           failed = 0;
 
   // A broken build can answer every cycle, so the run stops at the error limit. The message is
   // displayed rather than raised, because the compiled model stops at its first $error and the
@@ -474,8 +489,8 @@ module tb;
         slot_answered[slot] = 1'b1;
         slot_code[slot]     = sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
         churn_codes[slot_code[slot]]++;
-        $fdisplay(results, "churn_status %0d %0d %0d %0d %0d", slot, slot_command[slot], word[3:0], word[13:8],
-                  slot_code[slot]);
+        $fdisplay(results, "%s %0d %0d %0d %0d %0d", bursting ? "burst_status" : "churn_status", slot,
+                  slot_command[slot], word[3:0], word[13:8], slot_code[slot]);
         if (slot_code[slot] == 3'd0) begin
           churn_pending.push_back(pending_t'{slot_command[slot], word[13:8], word[7:4], word[63:32], cycle});
         end else begin
@@ -510,6 +525,22 @@ module tb;
         churn_error(
             $sformatf(
             "retirement of VRF %0d 0x%08h/%0d at cycle %0d with no command pending", vrf, prefix, length, cycle - 1));
+      end else if (bursting) begin
+        took = cycle - 1 - churn_pending[position].commit;
+        if (took > burst_worst[length_class(length)]) burst_worst[length_class(length)] = took;
+        $fdisplay(results, "burst_retire %0d %0d %0d %0d", churn_pending[position].command - churn_loaded, length,
+                  churn_pending[position].commit, took);
+        if (length_class(length) == TARGET_CLASS && took > burst_bound)
+          churn_error($sformatf(
+                      "burst command %0d (VRF %0d 0x%08h/%0d) retired %0d cycles after its commit, over %0d",
+                      churn_pending[position].command - churn_loaded,
+                      vrf,
+                      prefix,
+                      length,
+                      took,
+                      burst_bound
+                      ));
+        churn_pending.delete(position);
       end else begin
         took = cycle - 1 - churn_pending[position].commit;
         churn_ok++;
@@ -533,7 +564,7 @@ module tb;
 
   // Every port offers a request in every cycle
   task automatic saturate_port(input int port);
-    int unsigned order = 0;
+    int unsigned order = churn_issued[port];
     while (churn_lookups && churning) begin
       @(negedge clk);
       lookup_req_valid[port] <= 1'b1;
@@ -585,6 +616,51 @@ module tb;
     end
   endtask
 
+  // Every port saturated from some cycles before the first command until all results are back
+  task automatic start_lookups();
+    churn_lookups = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      fork
+        saturate_port(port_number);
+      join_none
+    end
+    repeat (300) @(negedge clk);
+  endtask
+
+  task automatic stop_lookups();
+    churn_lookups = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      wait (churn_returned[port_number] == churn_issued[port_number]);
+    end
+    repeat (64) @(negedge clk);
+  endtask
+
+  function automatic void report_unretired(input string phase, input int unsigned first);
+    foreach (churn_pending[position]) begin
+      churn_error($sformatf(
+                  "%s command %0d (VRF %0d 0x%08h/%0d) committed at cycle %0d never retired",
+                  phase,
+                  churn_pending[position].command - first,
+                  churn_pending[position].vrf,
+                  churn_pending[position].prefix,
+                  churn_pending[position].length,
+                  churn_pending[position].commit
+                  ));
+      $fdisplay(results, "%s_unretired %0d", phase, churn_pending[position].command - first);
+    end
+  endfunction
+
+  function automatic string worst_fields(input class_times_t worst);
+    string fields = "";
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (worst[class_index] < 0) fields = {fields, $sformatf(" worst_%s=none", class_name(class_index))};
+      else fields = {fields, $sformatf(" worst_%s=%0d", class_name(class_index), worst[class_index])};
+    end
+    return fields;
+  endfunction
+
   // A refused command is sent again in the next period in place of a new one, because the
   // fallbacks of the later deletes count on it
   task automatic run_churn();
@@ -597,15 +673,8 @@ module tb;
 
     for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) churn_worst[class_index] = -1;
     apb_write(REG_DELTA_PEAK, 32'd0);
-    churning      = 1'b1;
-    churn_lookups = 1'b1;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      automatic int port_number = port;
-      fork
-        saturate_port(port_number);
-      join_none
-    end
-    repeat (300) @(negedge clk);
+    churning = 1'b1;
+    start_lookups();
 
     churn_polling = 1'b1;
     begin_cycle   = cycle;
@@ -633,27 +702,12 @@ module tb;
         churn_polling = 1'b0;
       end
     join
-    churn_lookups = 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      automatic int port_number = port;
-      wait (churn_returned[port_number] == churn_issued[port_number]);
-    end
-    repeat (64) @(negedge clk);
+    stop_lookups();
     apb_read(REG_DELTA_OCC, value);
     apb_read(REG_DELTA_PEAK, peak);
     churning = 1'b0;
 
-    foreach (churn_pending[position]) begin
-      churn_error($sformatf(
-                  "churn command %0d (VRF %0d 0x%08h/%0d) committed at cycle %0d never retired",
-                  churn_pending[position].command,
-                  churn_pending[position].vrf,
-                  churn_pending[position].prefix,
-                  churn_pending[position].length,
-                  churn_pending[position].commit
-                  ));
-      $fdisplay(results, "churn_unretired %0d", churn_pending[position].command);
-    end
+    report_unretired("churn", 0);
     if (value[8:0] != 0) churn_error($sformatf("delta buffer holds %0d entries after the churn", value[8:0]));
     if (peak[8:0] < churn_peak)
       churn_error($sformatf("DELTA_PEAK reads %0d, DELTA_OCC was seen at %0d", peak[8:0], churn_peak));
@@ -691,15 +745,59 @@ module tb;
         churn_retried,
         churn_peak
     );
-    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      if (churn_worst[class_index] < 0) line = {line, $sformatf(" worst_%s=none", class_name(class_index))};
-      else line = {line, $sformatf(" worst_%s=%0d", class_name(class_index), churn_worst[class_index])};
-    end
+    line = {line, worst_fields(churn_worst)};
     line = {line, $sformatf(" lookups=%0d stalls=%0d errors=%0d", lookups_total, stalls_total, churn_over)};
     $display("sustained-summary %s", line);
     $fdisplay(results, "sustained-summary %s", line);
     check(churn_over == 0, $sformatf(
           "%0d churn errors (refusals, retire times over %0d, unretired entries)", churn_over, retire_limit));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Burst beside a long entry
+  // ---------------------------------------------------------------------------
+
+  // The burst commands follow the churn commands in the churn array, and go
+  // through the same status and retirement monitors
+  task automatic run_burst();
+    longint begin_cycle;
+    longint drain_start;
+    int unsigned errors_before = churn_over;
+    string line;
+
+    // Churn entries left over were reported with the churn
+    churn_pending.delete();
+    for (int unsigned class_index = 0; class_index < NUM_CLASSES; class_index++) burst_worst[class_index] = -1;
+    churning = 1'b1;
+    bursting = 1'b1;
+    start_lookups();
+
+    // The long entry, then one short entry of every other VRF once its steps run
+    begin_cycle = cycle;
+    send_churn(churn_loaded);
+    repeat (burst_wait) @(negedge clk);
+    for (int unsigned index = 1; index < burst_count; index++) send_churn(churn_loaded + index);
+    $display("capacity: burst of %0d short entries committed by cycle %0d", burst_count - 1, cycle);
+
+    drain_start = cycle;
+    while (churn_pending.size() != 0 && cycle - drain_start < burst_drain_cycles) @(negedge clk);
+    $fdisplay(results, "cycles burst %0d", cycle - begin_cycle);
+    stop_lookups();
+    bursting = 1'b0;
+    churning = 1'b0;
+
+    report_unretired("burst", churn_loaded);
+    churn_pending.delete();
+
+    line = $sformatf("commands=%0d bound=%0d", burst_count, burst_bound);
+    line = {line, worst_fields(burst_worst)};
+    line = {line, $sformatf(" errors=%0d", churn_over - errors_before)};
+    $display("burst-summary %s", line);
+    $fdisplay(results, "burst-summary %s", line);
+    check(
+        churn_over == errors_before, $sformatf(
+        "%0d burst errors (refusals, retire times over %0d, unretired entries)", churn_over - errors_before, burst_bound
+        ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -753,8 +851,14 @@ module tb;
     if (!$value$plusargs("period=%d", churn_period)) churn_period = 4000;
     if (!$value$plusargs("retire_limit=%d", retire_limit)) retire_limit = 16000;
     if (!$value$plusargs("churn_drain=%d", churn_drain_cycles)) churn_drain_cycles = 400_000;
+    if ($value$plusargs("burst=%s", burst_file) && !$value$plusargs("burst_count=%d", burst_count)) burst_count = 16;
+    if (!$value$plusargs("burst_wait=%d", burst_wait)) burst_wait = 2000;
+    if (!$value$plusargs("burst_drain=%d", burst_drain_cycles)) burst_drain_cycles = 4_000_000;
+
+    // The specification's bound for the last short entry: the rest of one step and a merge of every short entry
+    burst_bound = STEP_BOUND + (burst_count - 1) * MERGE_BOUND;
     trace = $test$plusargs("trace");
-    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count > MAX_CHURN)
+    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count + burst_count > MAX_CHURN)
       $fatal(1, "capacity: counts above the arrays");
 
     for (int index = 0; index < MAX_ROUTES; index++) routes[index] = 'x;
@@ -766,6 +870,13 @@ module tb;
       $readmemh(churn_file, churn, 0, churn_count - 1);
       for (int index = 0; index < churn_count; index++)
       if ($isunknown(churn[index])) $fatal(1, "capacity: %s has fewer than %0d commands", churn_file, churn_count);
+    end
+    churn_loaded = churn_count;
+    if (burst_count != 0) begin
+      if (churn_count == 0) for (int index = 0; index < MAX_CHURN; index++) churn[index] = 'x;
+      $readmemh(burst_file, churn, churn_count, churn_count + burst_count - 1);
+      for (int index = churn_count; index < churn_count + burst_count; index++)
+      if ($isunknown(churn[index])) $fatal(1, "capacity: %s has fewer than %0d commands", burst_file, burst_count);
     end
     for (int index = 0; index < route_count; index++)
     if ($isunknown(routes[index])) $fatal(1, "capacity: %s has fewer than %0d routes", routes_file, route_count);
@@ -859,6 +970,17 @@ module tb;
     end else if (churn_count != 0) begin
       $display("capacity: churn skipped, because the delta buffer did not drain after the load");
       $fdisplay(results, "churn_skipped");
+    end
+
+    // Short entries of 15 VRFs beside a long one
+    if (burst_count != 0 && drained) begin
+      $fdisplay(results, "burst_start %0d %0d %0d %0d", burst_count, burst_wait, burst_bound, cycle);
+      $display("capacity: burst of %0d commands from cycle %0d", burst_count, cycle);
+      last_progress = cycle;
+      run_burst();
+    end else if (burst_count != 0) begin
+      $display("capacity: burst skipped, because the delta buffer did not drain after the load");
+      $fdisplay(results, "burst_skipped");
     end
 
     $fdisplay(results, "cycles total %0d", cycle);
