@@ -20,6 +20,7 @@ CAPACITY_TIMEOUT   ?= 10800
 CAPACITY_CHECKERS  ?= 0
 CAPACITY_CHURN     ?= 300
 CAPACITY_PERIOD    ?= 4000
+CAPACITY_BURST     ?= 16
 
 # The compiled model stops at its first failed assertion unless its error
 # limit is raised, so the checkers' failures are counted over the whole run.
@@ -35,6 +36,7 @@ CAPACITY_ARGS = +routes=$(CAPACITY_RUN)/routes.hex +lookups=$(CAPACITY_RUN)/look
                 +lookup_count=$(CAPACITY_LOOKUPS) +occupancy=$(CAPACITY_OCCUPANCY) \
                 $(if $(filter-out 0,$(CAPACITY_CHURN)),+churn=$(CAPACITY_RUN)/churn.hex +churn_count=$(CAPACITY_CHURN)) \
                 +period=$(CAPACITY_PERIOD) \
+                $(if $(filter-out 0,$(CAPACITY_BURST)),+burst=$(CAPACITY_RUN)/burst.hex +burst_count=$(CAPACITY_BURST)) \
                 $(if $(filter 1,$(CAPACITY_CHECKERS)),+verilator+error+limit+1000000)
 
 .PHONY: capacity capacity-model
@@ -61,7 +63,7 @@ capacity: capacity-model
 	@rm -rf $(CAPACITY_RUN) $(CAPACITY_DIR)/report.txt
 	@mkdir -p $(CAPACITY_RUN)
 	$(PYTHON) dv/capacity/gen_mix.py --out $(CAPACITY_RUN) --loaded $(CAPACITY_ROUTES) --lookups $(CAPACITY_LOOKUPS) \
-	  --churn $(CAPACITY_CHURN)
+	  --churn $(CAPACITY_CHURN) $(if $(filter-out 0,$(CAPACITY_BURST)),--burst)
 	@echo "capacity: $(CAPACITY_ROUTES) routes, log in $(CAPACITY_RUN)/sim.log"
 	@start=$$(date +%s); \
 	timeout $(CAPACITY_TIMEOUT) $(CAPACITY_MODEL)/Vtb $(CAPACITY_ARGS) > $(CAPACITY_RUN)/sim.log 2>&1; \
@@ -70,4 +72,4 @@ capacity: capacity-model
 	$(PYTHON) dv/capacity/report.py --routes $(CAPACITY_RUN)/routes.hex --results $(CAPACITY_RUN)/results.txt \
 	  --log $(CAPACITY_RUN)/sim.log --rc $(CAPACITY_RUN)/sim.rc --seconds $(CAPACITY_RUN)/seconds \
 	  --mix $(CAPACITY_RUN)/mix.txt --checkers $(CAPACITY_CHECKERS) --churn $(CAPACITY_CHURN) \
-	  --assertion-pattern '$(CAPACITY_ASSERTION)' --out $(CAPACITY_DIR)/report.txt
+	  --burst $(CAPACITY_BURST) --assertion-pattern '$(CAPACITY_ASSERTION)' --out $(CAPACITY_DIR)/report.txt
