@@ -535,9 +535,11 @@ its region.
 and registers the read data, the target and the error. The access phase always
 completes in one cycle, with ``apb_pslverr`` from that register, and a write
 lands at its end. A write to GROUP_BASE, MAINT_SHARE or PORT_WEIGHT therefore
-takes effect from the next cycle. Counters are ``chn_regs_counter`` instances,
-in which a clear wins over an event of the same cycle. The counter events are
-listed below.
+takes effect from the next cycle. Reserved bits are dropped by a write, so a
+value above the field (GROUP_BASE 0x7C00, say) is judged on the field alone.
+The offsets 0x0078 and 0x007C past the last status code are unmapped.
+Counters are ``chn_regs_counter`` instances, in which a clear wins over an
+event of the same cycle. The counter events are listed below.
 
 .. list-table::
    :header-rows: 1
