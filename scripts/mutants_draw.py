@@ -53,17 +53,42 @@ def strip_comment(text):
 
 
 def unit_sources(unit):
-    listing = Path("rtl") / unit / "files.f"
-    if not listing.is_file():
-        return []
-    return [Path(word) for word in listing.read_text().split() if word.endswith(".sv")]
+    # The unit's own sources from every file list in its folder
+    folder = Path("rtl") / unit
+    sources = []
+    for listing in sorted(folder.glob("*.f")):
+        for word in listing.read_text().split():
+            path = Path(word)
+            if word.endswith(".sv") and path.parent == folder and path not in sources:
+                sources.append(path)
+    return sources
 
 
-def candidate_lines(paths):
+def lines_since(paths, revision):
+    # Lines that blame gives to a commit after the revision; moved and copied
+    # lines keep their first commit, so a file split adds nothing
+    commits = set(
+        subprocess.run(["git", "rev-list", f"{revision}..HEAD"], capture_output=True, text=True, check=True).stdout.split()
+    )
+    entries = set()
+    for path in paths:
+        blame = subprocess.run(
+            ["git", "blame", "-w", "-M", "-C", "--porcelain", "--", str(path)], capture_output=True, text=True, check=True
+        ).stdout
+        for line in blame.splitlines():
+            fields = line.split()
+            if len(fields) >= 3 and len(fields[0]) == 40 and fields[0] in commits:
+                entries.add(f"{path}:{fields[2]}")
+    return entries
+
+
+def candidate_lines(paths, allowed=None):
     control = []
     data = []
     for path in paths:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if allowed is not None and f"{path}:{number}" not in allowed:
+                continue
             code = strip_comment(text)
             if not code.strip() or "\t" in text or SKIPPED.match(code) or RESET_TEST.search(code):
                 continue
@@ -138,13 +163,24 @@ def main():
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="chinle-lpm")
-    parser.add_argument("--units", nargs="*", default=UNITS)
+    parser.add_argument("--units", nargs="*", default=UNITS, help="folders under rtl/")
+    parser.add_argument("--files", nargs="*", type=Path, help="only these sources of the units")
+    parser.add_argument("--since", help="only lines written by commits after this revision")
+    parser.add_argument("--test", help="catching test of every drawn row, such as a build's whole suite")
     args = parser.parse_args()
 
-    missing = [unit for unit in args.units if not unit_sources(unit)]
+    sources = {unit: unit_sources(unit) for unit in args.units}
+    if args.files:
+        sources = {unit: [path for path in paths if path in args.files] for unit, paths in sources.items()}
+        unknown = set(args.files) - {path for paths in sources.values() for path in paths}
+        if unknown:
+            print(f"mutants_draw: not a source of the units: {' '.join(sorted(map(str, unknown)))}")
+            return 1
+    missing = [unit for unit in args.units if not sources[unit]]
     if missing:
         print(f"mutants_draw: no sources for unit(s) {' '.join(missing)}")
         return 1
+    allowed = lines_since([path for paths in sources.values() for path in paths], args.since) if args.since else None
 
     rows = read_table(args.table)
     taken = {f"{row['file']}:{row['line']}" for row in rows}
@@ -157,7 +193,7 @@ def main():
     control_total = 0
     data_total = 0
     for index, unit in enumerate(args.units):
-        control, data = candidate_lines(unit_sources(unit))
+        control, data = candidate_lines(sources[unit], allowed)
         control = [entry for entry in control if entry not in taken]
         data = [entry for entry in data if entry not in taken]
         control_total += len(control)
@@ -183,7 +219,7 @@ def main():
                 "line": number,
                 "old": text.strip(),
                 "new": new_text.strip(),
-                "test": catching_test(file_name),
+                "test": args.test or catching_test(file_name),
             }
         )
         next_id += 1

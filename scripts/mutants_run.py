@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -90,12 +91,14 @@ def run_unit_bench(tree, bench, timeout):
     return "killed", text
 
 
-def run_top_suite(tree, timeout):
-    # Every top-level test, for a row that names no single one
+def run_top_suite(tree, timeout, build=None):
+    # Every top-level test, or every test of one build, for a row that names no single one
     code, output = make(tree, "print-cocotb-results")
     results = [tree / word for word in output.split()] if code == 0 else []
+    if build:
+        results = [path for path in results if path.parent.name == build]
     if not results:
-        return "no-result", "no top-level results are defined"
+        return "no-result", f"no top-level results are defined{' for ' + build if build else ''}"
     code, output = make(tree, *[str(path.relative_to(tree)) for path in results], timeout=timeout)
     if code is None:
         return "timeout", ""
@@ -113,6 +116,8 @@ def run_top_test(tree, test, timeout):
     # One cocotb test of one build, named <build>.<test> as in its results file
     if test == "top":
         return run_top_suite(tree, timeout)
+    if "." not in test:
+        return run_top_suite(tree, timeout, test)
     build, name = test.split(".", 1)
     run = Path("build/cocotb") / build / name
     code, output = make(tree, str(run / "results.xml"), timeout=timeout)
@@ -173,21 +178,72 @@ def run_proof(tree, row, timeout):
     return "not-proved", output
 
 
-def run_row(row, work, timeout, proofs):
+def run_test(tree, row, test, timeout, proofs):
+    if test.startswith("unit.") and not proofs:
+        return run_unit_bench(tree, test.split(".", 1)[1], timeout)
+    if test == "equiv" or proofs:
+        return run_proof(tree, row, timeout)
+    return run_top_test(tree, test, timeout)
+
+
+def run_row(row, work, timeout, proofs, tries=None):
+    # With tries, the tests run in the order given until one catches the mutant
     tree = work / row["id"]
     copy_tree(tree)
     if not apply(tree, row):
-        return row, "line-gone"
-    if row["test"].startswith("unit.") and not proofs:
-        status, output = run_unit_bench(tree, row["test"].split(".", 1)[1], timeout)
-    elif row["test"] == "equiv" or proofs:
-        status, output = run_proof(tree, row, timeout)
-    else:
-        status, output = run_top_test(tree, row["test"], timeout)
-    (work / f"{row['id']}.log").write_text(output)
+        return row, "line-gone", row["test"]
+    outputs = []
+    for test in tries or [row["test"]]:
+        status, output = run_test(tree, row, test, timeout, proofs)
+        outputs.append(f"== {test}: {status}\n{output}")
+        if status != "survived":
+            break
+    (work / f"{row['id']}.log").write_text("\n".join(outputs))
     if status in ("killed", "survived", "equivalent"):
         shutil.rmtree(tree)
-    return row, status
+    return row, status, test
+
+
+class Slots:
+    """Job slots: those of the calling make's jobserver, or as many as the jobs given."""
+
+    def __init__(self):
+        self.fifo = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fifo = os.open(match[1], os.O_RDWR)
+            except OSError:
+                self.fifo = None
+
+    def take(self):
+        # Make gave this process one slot of its own; every further run waits for a token
+        if self.fifo is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            with self.lock:
+                self.own_free = True
+
+
+def cost(row):
+    # Longest first: whole suites, then single top-level tests, then the merge bench
+    test = row["test"]
+    if test == "top" or test == "equiv" or "." not in test:
+        return 0
+    if not test.startswith("unit."):
+        return 1
+    return 2 if test == "unit.merge" else 3
 
 
 def main():
@@ -200,6 +256,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="only rows in rtl/<unit>/")
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--proofs", action="store_true", help="run each row's equivalence job in place of its test")
+    parser.add_argument("--tries", nargs="*", help="in place of each row's test, these in turn until one catches it")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -213,24 +270,37 @@ def main():
     waivers = read_waivers(args.known)
     args.work.mkdir(parents=True, exist_ok=True)
 
+    slots = Slots()
+
+    def run_in_slot(row):
+        token = slots.take()
+        try:
+            return run_row(row, args.work.resolve(), args.timeout, args.proofs, args.tries)
+        finally:
+            slots.give(token)
+
+    order = sorted(rows, key=cost)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(lambda row: run_row(row, args.work.resolve(), args.timeout, args.proofs), rows))
+        finished = dict(zip((row["id"] for row in order), pool.map(run_in_slot, order)))
+    outcomes = [finished[row["id"]] for row in rows]
 
     counts = {}
     failures = 0
     report = ["\t".join(["id", "file", "line", "test", "status"])]
-    for row, status in outcomes:
+    for row, status, test in outcomes:
         if status == "survived" and row["id"] in waivers:
             status = f"waived: {waivers[row['id']]}"
         elif status not in ("killed", "equivalent"):
             failures += 1
         counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
-        report.append("\t".join([row["id"], row["file"], row["line"], row["test"], status]))
-        print(f"{row['id']:>3} {status.split(':')[0]:<10} {row['test']:<24} {row['file']}:{row['line']}")
+        report.append("\t".join([row["id"], row["file"], row["line"], test, status]))
+        print(f"{row['id']:>3} {status.split(':')[0]:<10} {test:<24} {row['file']}:{row['line']}")
     (args.work / "report.tsv").write_text("\n".join(report) + "\n")
 
-    if counts.get("waived", 0) > MAX_WAIVED:
-        print(f"mutants_run: {counts['waived']} survivors are waived, at most {MAX_WAIVED} may be")
+    # The limit holds for the whole table, whichever rows ran
+    waived = sorted(set(waivers) & {row["id"] for row in read_table(args.table)}, key=int)
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants_run: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
         failures += 1
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
     return 1 if failures else 0
