@@ -56,6 +56,14 @@ def create_bound(buckets, share=MAINT_SHARE):
     return share * (buckets + 2) + 400
 
 
+def command_cycles(records):
+    """Cycles from the later of a command's transfer and the previous status to its own status offer."""
+    previous = -1
+    for record in records:
+        yield record.offered - max(record.transfer, previous)
+        previous = record.status_cycle
+
+
 async def start(dut, name, cycle_limit, **options):
     env = EcmpEnv(dut, SEEDS[name])
     await env.start(cycle_limit=cycle_limit, **options)
@@ -473,9 +481,16 @@ async def every_group_live(dut, mixed_commands=200):
     env, generator = await start(dut, "review", 400000)
     env.all_ports(env.mixed_source(generator, range(1024), pass_rate=0.1), valid_rate=0.05)
     records = await send_all(env, [create(group, 64) for group in range(1024)], expect=OK_ONLY)
-    took = sorted(record.offered - record.transfer for record in records)
-    env.figure("CREATE of 64 buckets at light lookup load: %d to %d cycles from transfer to status, median %d "
-               "(bound %d)", took[0], took[-1], took[len(took) // 2], create_bound(64))
+    took = sorted(command_cycles(records))
+    env.figure(
+        "CREATE of 64 buckets at light lookup load: %d to %d cycles from its start to its status, median %d (bound %d)",
+        took[0],
+        took[-1],
+        took[len(took) // 2],
+        create_bound(64),
+    )
+    if took[-1] > create_bound(64):
+        env.error(f"a CREATE of 64 buckets took {took[-1]} cycles, over the bound of {create_bound(64)}")
     await env.check_occupancy()
     await send_all(env, [create(generator.randrange(1024), 64) for _ in range(4)], expect=(CODE_EXISTS,))
     sample = generator.sample(range(1024), 12)
