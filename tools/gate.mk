@@ -3,18 +3,22 @@
 # =============================================================================
 
 # Included by the main Makefile after tools/cocotb.mk, whose environment and
-# cocotb library paths the top-level test takes. The netlist runs on the
+# cocotb library paths the recording run takes. The netlist runs on the
 # platform's cell models in zero delay (-nospecify), from unknown state: poppy
 # starts every flop at x and the testbench X checker is bound into the top.
 
 GATE_TIMEOUT ?= 14400
 
-# $(1) netlist, $(2) cell models, $(3) file lists, $(4) testbench top
+# $(1) netlist, $(2) cell models, $(3) file lists, $(4) testbench top,
+# $(5) plusargs
 gate_sim = $(SIMULATOR) sim $(addprefix -f ,$(3)) $(1) $(2) --top $(4) -nospecify \
-           --timescale 1ns/1ps --seed $(SEED)
+           --timescale 1ns/1ps --seed $(SEED) $(5)
 
-# $(1) netlist, $(2) cell models, $(3) file lists, $(4) test name,
-# $(5) results file
-gate_cocotb = $(call COCOTB_ENV,lpm4,$(4),$(5)) timeout $(GATE_TIMEOUT) \
-              $(SIMULATOR) sim $(addprefix -f ,$(3)) $(1) $(2) --top chn_lpm4_top -nospecify \
-              --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED)
+# The recording run is the cocotb test on the RTL with the recorder module of
+# dv/gate in place of the suite's test module.
+# $(1) file lists, $(2) parameters, $(3) test name, $(4) results file,
+# $(5) folder of the recorded files
+gate_record = $(call COCOTB_ENV,lpm4,$(3),$(4)) COCOTB_TEST_MODULES=test_gate_record \
+              PYTHONPATH=dv/gate:dv/cocotb:dv/model:dv/tests/cases CHN_REPLAY_DIR=$(5) \
+              timeout $(GATE_TIMEOUT) $(SIMULATOR) sim $(addprefix -f ,$(1)) --top chn_lpm4_top \
+              $(addprefix -G ,$(2)) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED)

@@ -3,9 +3,10 @@
 # =============================================================================
 
 # Words are name=value: top, out, sdc, files, libs, params, dont_use,
-# threads and stages
+# threads, stages, keep (modules built apart with the ports of their text)
+# and power_up (clocks after reset that an unreset first value may outlast)
 
-array set opt {params {} dont_use {} threads 1 stages {}}
+array set opt {params {} dont_use {} threads 1 stages {} keep {} power_up {}}
 foreach word $argv {
   set split_at [string first = $word]
   set opt([string range $word 0 [expr {$split_at - 1}]]) [string range $word [expr {$split_at + 1}] end]
@@ -63,7 +64,14 @@ foreach param $opt(params) {
   lappend read_args -parameter $param
 }
 set_reset_inputs rst_n
-set_design_rules -same_polarity
+if {$opt(power_up) ne ""} {
+  set_design_rules -same_polarity -keep_power_up $opt(power_up)
+} else {
+  set_design_rules -same_polarity
+}
+if {$opt(keep) ne ""} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+}
 read_rtl {*}$read_args {*}$sources
 link_design $opt(top)
 read_sdc $opt(sdc)

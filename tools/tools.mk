@@ -62,10 +62,12 @@ sim_unit_build = $(SIMULATOR) sim --lint-only $(addprefix -f ,$(1)) --top tb
 
 # $(1) top, $(2) output folder, $(3) SDC, $(4) file lists, $(5) Liberty files,
 # $(6) parameters, $(7) cells not to use, $(8) stage folder for the
-# equivalence check (may be empty)
+# equivalence check, $(9) modules kept with the ports of their text,
+# $(10) clocks after reset that an unreset first value may outlast (the last
+# three may be empty)
 synth_run = $(SYNTHESIS) tools/synth.tcl top=$(1) out=$(2) sdc=$(3) \
             'files=$(4)' 'libs=$(5)' 'params=$(6)' 'dont_use=$(7)' \
-            'stages=$(8)' threads=$(NPROC)
+            'stages=$(8)' 'keep=$(9)' 'power_up=$(10)' threads=$(NPROC)
 
 # The estimate after buffering and wires stands only in the log (FLOW-040)
 # $(1) log, $(2) summary
@@ -73,10 +75,12 @@ synth_log_excerpt = grep -h '^Note: \[FLOW-040\]' $(1) | sed 's/^Note: //' >> $(
 
 # The macros come from their Liberty files, so the reference and the netlist
 # hold the same cells.
+# Modules named as boxes are written as ports alone, to $(2).boxes.
 # $(1) top, $(2) reference file, $(3) file lists, $(4) parameters,
-# $(5) macro Liberty files
+# $(5) macro Liberty files, $(6) modules kept as boxes
 synth_reference = $(SYNTHESIS) ref --top $(1) -o $(2) --findings $(2).found \
-                  $(addprefix --lib ,$(5)) $(addprefix -G ,$(4)) $(addprefix -f ,$(3))
+                  $(addprefix --lib ,$(5)) $(addprefix --blackbox ,$(6)) $(addprefix -G ,$(4)) \
+                  $(addprefix -f ,$(3))
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -87,8 +91,11 @@ synth_reference = $(SYNTHESIS) ref --top $(1) -o $(2) --findings $(2).found \
 # run one at a time and stop at the first error (-j1 -S), whatever the calling
 # make was given, because its results are not declared for parallel runs.
 # $(1) flow variables, $(2) flow target
+# The router keeps the ports of the modules that synthesis kept, and each of
+# their places, so that the routed netlist can be cut along them
+# (PNR_KEEP_MODULES).
 layout_flow = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
-              OPENROAD_EXE=$(shell command -v $(ROUTER)) $(1) $(2)
+              OPENROAD_EXE=$(shell command -v $(ROUTER)) PNR_KEEP_MODULES=1 $(1) $(2)
 
 # -----------------------------------------------------------------------------
 # Equivalence
@@ -103,28 +110,30 @@ equivalence_run = cd $(1) && $(EQUIVALENCE) --config job.yaml
 # clears go unchecked. There is one clock and no clock gate.
 # Where the reference holds an x (a read past the end of an array, say), any
 # value of the netlist passes there. Both designs start from three cycles of
-# reset, because without a named reset the checker found no relation between
-# the registers of the reduced lpm4 in 37 minutes.
+# reset (mode reset). A unit without a reset of its own is proven after four
+# cycles from power-up (mode settled). Registers that no reset sets may power
+# up as the proof needs.
 # $(1) job file, $(2) top, $(3) reference relative to the job folder,
-# $(4) netlist relative to the job folder, $(5) Liberty files, $(6) stages
-# folder relative to the job folder
+# $(4) netlist relative to the job folder, $(5) Liberty files, $(6) reset or
+# settled, $(7) wall budget in seconds, $(8) stages folder of the synthesis
+# relative to the job folder (hints)
 define equivalence_job
 ( echo "input_paths:"; \
-  echo "  - ['$(3)']"; \
-  echo "  - ['$(4)']"; \
+  echo "  - ['$(3)', '$(3).boxes']"; \
+  echo "  - ['$(4)', '$(3).boxes']"; \
   echo "verilog_design1_top: '$(2)'"; \
   echo "verilog_design2_top: '$(2)'"; \
   echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(5),'$(lib)'))]"; \
-  echo "mode: reset"; \
-  echo "reset: {rst_n: 0}"; \
-  echo "reset_cycles: 3"; \
+  echo "mode: $(6)"; \
+  $(if $(filter reset,$(6)),echo "reset: {rst_n: 0}"; echo "reset_cycles: 3"; \
+                             echo "unset_registers: chosen_after_reset";) \
   echo "golden_x: $$(grep -Eq '^(x|undriven|full_case|parallel_case) ' $(dir $(1))$(3).found \
                      && echo dont_care || echo free)"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
-  echo "hints: ['$(6)']"; \
   echo "control_rule: off"; \
-  echo "budget_wall_s: 3600" ) > $(1)
+  echo "hints: ['$(8)']"; \
+  echo "budget_wall_s: $(7)" ) > $(1)
 endef
 comma := ,
 
