@@ -190,7 +190,9 @@ mutants:
 # Synthesis
 # -----------------------------------------------------------------------------
 
-SYNTH_SUMMARIES := $(BUILDS:%=$(BUILD)/synth/%/summary.txt)
+# Both LPM builds and the ECMP resolver, at full size, each with its own SDC
+SYNTH_BLOCKS    := $(BUILDS) ecmp
+SYNTH_SUMMARIES := $(SYNTH_BLOCKS:%=$(BUILD)/synth/%/summary.txt)
 
 synth: $(SYNTH_SUMMARIES)
 	@for summary in $^; do echo "== $$summary"; cat $$summary; done
@@ -199,41 +201,92 @@ $(BUILD)/synth/%/summary.txt: FORCE
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
 	@echo "synth: $*"
-	@$(call synth_run,$(call top_of,$*),$(@D),$(SDC),rtl/$*.f,$(SLOW_LIBS),,$(DONT_USE),) \
+	@$(call synth_run,$(call top_of,$*),$(@D),$(or $(PNR_SDC_$*),$(SDC)),rtl/$*.f,$(SLOW_LIBS),,$(DONT_USE),) \
 	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; echo "synth: $* fails"; exit 1; }
 	@$(call synth_log_excerpt,$(@D)/synth.log,$@)
 
 # -----------------------------------------------------------------------------
-# Layout of the reduced lpm4
+# Layout
 # -----------------------------------------------------------------------------
+
+# One block is laid out a run (PNR_BUILD). Each block has its layout config
+# and SDC in syn/. The units named below stay modules of their own from
+# synthesis to the routed netlist. The routed netlist is then proven against
+# the RTL in one job a unit, with the other units as boxes, and in one job
+# for the top's own logic with every unit as a box. A unit in PNR_ALONE lies
+# inside another unit and is proven from its own ports, with the parameters
+# given in PNR_PARAMS_<unit>. A unit in PNR_UNRESET has no reset of its own
+# and is compared from power-up.
+PNR_BUILD ?= lpm4
+
+PNR_TOP_lpm4     := chn_lpm4_top
+PNR_FILES_lpm4   := rtl/lpm4.f
+PNR_PARAMS_lpm4  := $(REDUCED_PARAMS)
+PNR_SDC_lpm4     := syn/chn_lpm.sdc
+PNR_ALONE_lpm4   := chn_delta_match chn_delta_offer chn_delta_find chn_merge_step chn_merge_seq \
+                    chn_merge_build chn_merge_cover chn_merge_reloc
+PNR_UNITS_lpm4   := chn_fe chn_l1_stage chn_chunk_stage chn_resolve chn_upd_proc chn_delta_buf \
+                    chn_merge chn_alloc chn_regs $(PNR_ALONE_lpm4)
+PNR_UNRESET_lpm4 := chn_delta_find
+
+PNR_PARAMS_chn_delta_offer := NUM_VRF=2
+
+PNR_TOP_ecmp     := chn_ecmp_top
+PNR_FILES_ecmp   := rtl/ecmp.f
+PNR_PARAMS_ecmp  :=
+PNR_SDC_ecmp     := syn/chn_ecmp.sdc
+PNR_UNITS_ecmp   :=
+PNR_ALONE_ecmp   :=
+PNR_UNRESET_ecmp :=
+
+# Wall budget of each equivalence job in seconds, with its own for the
+# delta buffer's entry selection
+PNR_BUDGET                 := 1200
+PNR_BUDGET_chn_delta_offer := 900
+PNR_BUDGET_chn_delta_find  := 600
+
+PNR_TOP     := $(PNR_TOP_$(PNR_BUILD))
+PNR_FILES   := $(PNR_FILES_$(PNR_BUILD))
+PNR_PARAMS  := $(PNR_PARAMS_$(PNR_BUILD))
+PNR_SDC     := $(PNR_SDC_$(PNR_BUILD))
+PNR_UNITS   := $(PNR_UNITS_$(PNR_BUILD))
+PNR_ALONE   := $(PNR_ALONE_$(PNR_BUILD))
+PNR_UNRESET := $(PNR_UNRESET_$(PNR_BUILD))
+PNR_CONFIG  := syn/$(PNR_BUILD).mk
+
+# Registers without a reset keep their unknown first value in the netlist for
+# as many clocks as the reset is held in the equivalence check, so that no
+# power-up value is chosen that the RTL does not have.
+PNR_POWER_UP := 8
 
 # The netlist of one synthesis run goes to the router and to the netlist
 # simulations side by side. The layout figures are checked apart from the
 # routing, so the equivalence check still runs when a figure is missed.
-PNR_BUILD   := lpm4
-PNR_TOP     ?= $(call top_of,$(PNR_BUILD))
 PNR_DIR     := $(abspath $(BUILD)/pnr)
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
-PNR_FLOW    := DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR)/flow \
+PNR_FLOW    := DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/flow \
                SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(NPROC)
-PNR_FILES   ?= rtl/$(PNR_BUILD).f
-PNR_PARAMS  ?= $(REDUCED_PARAMS)
-ROUTED      := $(PNR_DIR)/flow/results/asap7/chn_lpm/base/6_final.v
-PNR_STEPS   := $(addprefix $(PNR_DIR)/,figures.ok equivalence.ok gate.ok)
+ROUTED      := $(PNR_DIR)/flow/results/asap7/$(PNR_BUILD)/base/6_final.v
+PNR_JOBS    := top $(PNR_UNITS)
+PNR_STEPS   := $(addprefix $(PNR_DIR)/,figures.ok equivalence.ok) \
+               $(if $(filter lpm4,$(PNR_BUILD)),$(PNR_DIR)/gate.ok)
 
 .PHONY: pnr-steps gate
 
 pnr:
+	@test -f $(PNR_CONFIG) || { echo "pnr: no layout config $(PNR_CONFIG)"; exit 1; }
+	@test -f $(PNR_FILES) || { echo "pnr: no file list $(PNR_FILES)"; exit 1; }
 	@rm -rf $(PNR_DIR)
 	@$(MAKE) --no-print-directory -k -j2 pnr-steps
-	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL, netlist runs clean"
+	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL$(if \
+	  $(filter lpm4,$(PNR_BUILD)),$(comma) netlist runs clean)"
 
 pnr-steps: $(PNR_STEPS)
 
 $(PNR_DIR)/synth.ok:
-	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/check/in
+	@mkdir -p $(PNR_DIR)/synth
 	@echo "pnr: synthesis of $(PNR_TOP)"
-	@$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),$(PNR_DIR)/check/in/stages) \
+	@$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(PNR_SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),$(PNR_DIR)/synth/stages,$(PNR_UNITS),$(PNR_POWER_UP)) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis fails"; exit 1; }
 	@touch $@
 
@@ -247,52 +300,106 @@ $(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
 	@$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow | tee $(PNR_DIR)/figures.txt
 	@touch $@
 
-$(PNR_DIR)/equivalence.ok: $(PNR_DIR)/layout.ok
-	@echo "pnr: routed netlist against the RTL"
-	@$(call synth_reference,$(PNR_TOP),$(PNR_DIR)/check/in/ref.v,$(PNR_FILES),$(PNR_PARAMS),$(MACRO_LIBS)) \
-	  > $(PNR_DIR)/check/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/ref.log; echo "pnr: no reference"; exit 1; }
-	@cp $(ROUTED) $(PNR_DIR)/check/in/routed.v
-	@$(call equivalence_job,$(PNR_DIR)/check/job.yaml,$(PNR_TOP),in/ref.v,in/routed.v,$(SLOW_LIBS),in/stages)
-	@$(call equivalence_run,$(PNR_DIR)/check) > $(PNR_DIR)/check/equivalence.log 2>&1 \
-	  || { tail -20 $(PNR_DIR)/check/equivalence.log; echo "pnr: routed netlist not proven equal"; exit 1; }
+# -----------------------------------------------------------------------------
+# Routed equivalence, unit by unit
+# -----------------------------------------------------------------------------
+
+# Each job lists its verdict and wall time in check/JOB/result.txt, and
+# check/summary.txt gathers them. A job that does not end in a proof fails.
+equivalence_top_of = $(if $(filter $(1),$(PNR_ALONE)),$(1),$(PNR_TOP))
+equivalence_params = $(if $(filter $(1),$(PNR_ALONE)),$(PNR_PARAMS_$(1)),$(PNR_PARAMS))
+equivalence_mode   = $(if $(filter $(1),$(PNR_UNRESET)),settled,reset)
+
+$(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok)
+	@cat $(PNR_JOBS:%=$(PNR_DIR)/check/%/result.txt) | tee $(PNR_DIR)/check/summary.txt
 	@touch $@
 
-$(PNR_DIR)/gate.ok: $(PNR_DIR)/synth.ok
-	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(PNR_NETLIST) GATE_DIR=$(PNR_DIR)/gate
+$(PNR_DIR)/check/%.ok: $(PNR_DIR)/layout.ok
+	@rm -rf $(PNR_DIR)/check/$*
+	@mkdir -p $(PNR_DIR)/check/$*/in
+	@echo "pnr: routed $* against the RTL"
+	@$(call synth_reference,$(call equivalence_top_of,$*),$(PNR_DIR)/check/$*/in/ref.v,$(PNR_FILES),$(call \
+	  equivalence_params,$*),$(MACRO_LIBS),$(filter-out $*,$(PNR_UNITS))) \
+	  > $(PNR_DIR)/check/$*/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/$*/ref.log; echo "pnr: no reference for $*"; exit 1; }
+	@test -f $(PNR_DIR)/check/$*/in/ref.v.boxes || : > $(PNR_DIR)/check/$*/in/ref.v.boxes
+	@$(PYTHON) scripts/unit_netlist.py --netlist $(ROUTED) --ref $(PNR_DIR)/check/$*/in/ref.v \
+	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/routed.v > $(PNR_DIR)/check/$*/cut.log
+	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/check/$*/in/stages
+	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/routed.v,$(SLOW_LIBS),$(call \
+	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)),in/stages)
+	@start=$$(date +%s); $(call equivalence_run,$(PNR_DIR)/check/$*) > $(PNR_DIR)/check/$*/equivalence.log 2>&1; \
+	  code=$$?; took=$$(( $$(date +%s) - start )); \
+	  printf '%-18s %-10s %6d s  %s\n' $* "exit $$code" $$took "$$(grep -c . $(PNR_DIR)/check/$*/in/routed.v) netlist lines" \
+	    > $(PNR_DIR)/check/$*/result.txt; \
+	  if [ $$code -ne 0 ]; then tail -5 $(PNR_DIR)/check/$*/equivalence.log; cat $(PNR_DIR)/check/$*/result.txt; \
+	    echo "pnr: routed $* not proven equal"; exit 1; fi
 	@touch $@
 
 # -----------------------------------------------------------------------------
 # Netlist simulations of the reduced lpm4
 # -----------------------------------------------------------------------------
 
-# One top-level test on the synthesized netlist, and a reset from unknown
-# state. An unknown value on a control output, or on data while its valid is
-# high, fails both runs.
+# The synthesized netlist runs a reset from unknown state, and replays
+# test_small_table. That test runs on the RTL with a recorder, which writes
+# the inputs of every cycle and the model's prediction of every lookup result
+# (never an output of the design). A plain testbench then drives the netlist
+# with the inputs and checks each result against the prediction. An unknown
+# value on a control output, or on data while its valid is high, fails both
+# runs.
 GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_DIR     ?= $(PNR_DIR)/gate
-GATE_TEST    := test_init_registers
+GATE_TEST    := test_small_table
 GATE_LISTS   := dv/gate/gate.f
 GATE_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
                 $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
 include tools/gate.mk
 
+$(PNR_DIR)/gate.ok: $(PNR_DIR)/synth.ok
+	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(PNR_NETLIST) GATE_DIR=$(PNR_DIR)/gate
+	@touch $@
+
+.PHONY: gate-steps
+
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@test -n "$(COCOTB_VPI)" || { echo "gate: cocotb is not installed"; exit 1; }
 	@rm -rf $(GATE_DIR)
-	@mkdir -p $(GATE_DIR)/reset_x $(GATE_DIR)/$(GATE_TEST)
+	@$(MAKE) --no-print-directory -k gate-steps
+	@cat $(GATE_DIR)/reset_x/result.txt $(GATE_DIR)/replay/result.txt
+
+gate-steps: $(GATE_DIR)/reset_x.ok $(GATE_DIR)/replay.ok
+
+$(GATE_DIR)/reset_x.ok:
+	@mkdir -p $(GATE_DIR)/reset_x
 	@echo "gate: reset from unknown state"
-	@$(call gate_sim,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS) dv/gate/reset_x.f,tb) \
+	@$(call gate_sim,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS) dv/gate/reset_x.f,tb,) \
 	  > $(GATE_DIR)/reset_x/sim.log 2>&1 || { tail -20 $(GATE_DIR)/reset_x/sim.log; echo "gate: reset run fails"; exit 1; }
-	@grep -E '^[1-9][0-9]* cycles checked, 0 failed' $(GATE_DIR)/reset_x/sim.log \
+	@grep -E '^[1-9][0-9]* cycles checked, 0 failed' $(GATE_DIR)/reset_x/sim.log > $(GATE_DIR)/reset_x/result.txt \
 	  || { echo "gate: reset run did not finish"; exit 1; }
-	@echo "gate: $(GATE_TEST)"
-	@$(call gate_cocotb,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS),$(GATE_TEST),$(GATE_DIR)/$(GATE_TEST)/results.xml) \
-	  > $(GATE_DIR)/$(GATE_TEST)/sim.log 2>&1; echo $$? > $(GATE_DIR)/$(GATE_TEST)/sim.rc
-	@$(PYTHON) dv/cocotb/merge_results.py --build lpm4_netlist --out $(GATE_DIR)/results.xml \
-	  $(GATE_TEST)=$(GATE_DIR)/$(GATE_TEST)/results.xml | tee $(GATE_DIR)/summary.txt
-	@! grep -q '^FAIL' $(GATE_DIR)/summary.txt
+	@touch $@
+
+# The recording run's results file and exit code decide, as in the suite
+$(GATE_DIR)/record.ok:
+	@mkdir -p $(GATE_DIR)/record
+	@echo "gate: $(GATE_TEST) on the RTL, recorded"
+	@$(call gate_record,$(PNR_FILES_lpm4) $(SIM_LIST),$(PNR_PARAMS_lpm4),$(GATE_TEST),$(GATE_DIR)/record/results.xml,$(GATE_DIR)/record) \
+	  > $(GATE_DIR)/record/sim.log 2>&1; echo $$? > $(GATE_DIR)/record/sim.rc
+	@$(PYTHON) dv/cocotb/merge_results.py --build lpm4_rtl --out $(GATE_DIR)/record/merged.xml \
+	  $(GATE_TEST)=$(GATE_DIR)/record/results.xml | tee $(GATE_DIR)/record/summary.txt
+	@! grep -q '^FAIL' $(GATE_DIR)/record/summary.txt
+	@test -s $(GATE_DIR)/record/stimulus.txt || { echo "gate: no stimulus recorded"; exit 1; }
+	@touch $@
+
+$(GATE_DIR)/replay.ok: $(GATE_DIR)/record.ok
+	@mkdir -p $(GATE_DIR)/replay
+	@echo "gate: $(GATE_TEST) replayed on the netlist"
+	@$(call gate_sim,$(GATE_NETLIST),$(GATE_CELLS),$(GATE_LISTS) dv/gate/replay.f,tb,+stimulus=$(GATE_DIR)/record/stimulus.txt \
+	  +expected=$(GATE_DIR)/record/expected.txt) \
+	  > $(GATE_DIR)/replay/sim.log 2>&1 || { tail -20 $(GATE_DIR)/replay/sim.log; echo "gate: replay fails"; exit 1; }
+	@grep -E '^[1-9][0-9]* cycles replayed, [1-9][0-9]* results checked, 0 failed' $(GATE_DIR)/replay/sim.log \
+	  > $(GATE_DIR)/replay/result.txt || { echo "gate: replay did not finish"; exit 1; }
+	@touch $@
 
 # -----------------------------------------------------------------------------
 # Capacity of the full build, outside CI

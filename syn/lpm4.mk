@@ -1,56 +1,20 @@
 # =============================================================================
-# config.mk : layout of the reduced lpm4 on ASAP7
+# lpm4.mk : layout of the reduced lpm4 on ASAP7
 # =============================================================================
 
 # The netlist comes from the project's own synthesis (SYNTH_NETLIST_FILES on
 # the make command line). The reduced build has 2 VRFs and pools at 1/16:
 # NUM_VRF=2 LF1_WORDS=1024 C2_WORDS=1024 LF2_WORDS=2048 C3_WORDS=1024
-# LF3_WORDS=1024.
+# LF3_WORDS=1024. The units stay modules of their own through the layout,
+# so that each routed unit can be proven equal to its RTL apart.
 
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= chn_lpm4_top
-export DESIGN_NICKNAME   = chn_lpm
+export DESIGN_NICKNAME   = lpm4
 
 export SYN_DIR          := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export VERILOG_FILES     = $(SYNTH_NETLIST_FILES)
 export SDC_FILE          = $(SYN_DIR)chn_lpm.sdc
+export OPENROAD_HIERARCHICAL = 1
 
-# -----------------------------------------------------------------------------
-# Corners
-# -----------------------------------------------------------------------------
-
-export CORNER            = WC
-export CORNERS           = WC BC
-export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# -----------------------------------------------------------------------------
-# RAM macros
-# -----------------------------------------------------------------------------
-
-export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
-export GDS_ALLOW_EMPTY   = fake.*
-export MACRO_PLACE_HALO  = 2 2
-
-# -----------------------------------------------------------------------------
-# Floorplan and placement
-# -----------------------------------------------------------------------------
-
-export CORE_UTILIZATION  = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.55
-
-# -----------------------------------------------------------------------------
-# Timing repair
-# -----------------------------------------------------------------------------
-
-# Detailed routing left 81 endpoints up to 21 ps short of hold at BC when hold
-# was repaired to zero after global routing, so repair keeps a margin.
-export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN  = 30
-
-# Pin swapping rebuilds cones of logic that the equivalence check of the
-# routed netlist then has to find again, so it is left out.
-export SKIP_PIN_SWAP      = 1
+include $(SYN_DIR)asap7.mk

@@ -1,0 +1,45 @@
+# =============================================================================
+# asap7.mk : layout settings shared by every block on ASAP7
+# =============================================================================
+
+# Included by the config of each block after its names and SDC.
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+
+export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY   = fake.*
+export MACRO_PLACE_HALO  = 2 2
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+
+# Detailed routing left 81 endpoints up to 21 ps short of hold at BC when hold
+# was repaired to zero after global routing, so repair keeps a margin.
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN  = 30
+
+# Pin swapping rebuilds cones of logic that the equivalence check of the
+# routed netlist then has to find again, so it is left out.
+export SKIP_PIN_SWAP      = 1
