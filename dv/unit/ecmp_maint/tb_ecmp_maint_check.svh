@@ -111,14 +111,29 @@
   // ===========================================================================
 
   logic                               absent_write;
+  logic                               bucket_write;
+  logic                               absent_open;
   logic                               free_rise;
+  logic                               free_fall;
   logic [UNIT_COUNT_W+UNIT_SHIFT-1:0] free_last;
 
   assign absent_write = maint_init_done && fe_maint_grant && (maint_fe_req.op == MAINT_GROUP_WRITE) &&
                         !maint_fe_req.wdata[GROUP_WORD_W-1];
+  assign bucket_write = maint_init_done && fe_maint_grant && (maint_fe_req.op == MAINT_BUCKET_WRITE);
+  assign free_rise    = maint_init_done && (maint_regs_free_buckets > free_last);
+  assign free_fall    = maint_init_done && (maint_regs_free_buckets < free_last);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      absent_open <= 1'b0;
+    end else if (absent_write) begin
+      absent_open <= 1'b1;
+    end else if (free_rise) begin
+      absent_open <= 1'b0;
+    end
+  end
 
   always @(posedge clk) free_last <= maint_regs_free_buckets;
-  assign free_rise = rst_n && (maint_regs_free_buckets > free_last);
 
   // No access while a status waits, so the next command cannot start early
   assert property (@(posedge clk) disable iff (!rst_n) sts_tvalid |-> !fe_maint_grant)
@@ -127,10 +142,65 @@
   assert property (@(posedge clk) disable iff (!rst_n) sts_tvalid && !sts_tready |=> sts_tvalid && $stable(sts_tdata))
   else fail("second status offered before the first transferred");
 
-  // A region is freed, and its status offered, no earlier than DRAIN cycles
-  // after the group-absent write
-  assert property (@(posedge clk) disable iff (!rst_n) absent_write |=> (!sts_tvalid && !free_rise) [* DRAIN - 1])
-  else fail("region freed or DESTROY answered inside the drain");
+  assert property (@(posedge clk) disable iff (!rst_n) sts_tvalid |-> frames_accepted != statuses_seen)
+  else fail("status offered with no command unanswered");
+
+  // Nothing freed, handed out, written or answered within DRAIN cycles of a
+  // group-absent write, and no region freed without one
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   absent_write |=> (!sts_tvalid && !free_rise && !free_fall && !bucket_write) [* DRAIN])
+  else fail("region freed, taken or written, or DESTROY answered, inside the drain");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_rise |-> absent_open)
+  else fail("region freed without a group-absent write");
+
+  // ===========================================================================
+  // Region ownership
+  // ===========================================================================
+
+  // Regions held by active groups, from the group words written. A region
+  // made active must be aligned and must not overlap one still held.
+  logic        held_active [GROUPS];
+  int unsigned held_base   [GROUPS];
+  int unsigned held_units  [GROUPS];
+  group_word_t written_word;
+  logic        active_write;
+  logic        take_overlap;
+  logic        take_misaligned;
+
+  assign written_word = group_word_t'(maint_fe_req.wdata);
+  assign active_write = maint_init_done && fe_maint_grant && (maint_fe_req.op == MAINT_GROUP_WRITE) &&
+                        written_word.active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < GROUPS; g++) held_active[g] <= 1'b0;
+    end else if (fe_maint_grant && (maint_fe_req.op == MAINT_GROUP_WRITE)) begin
+      held_active[maint_fe_req.addr[GROUP_W-1:0]] <= written_word.active;
+      held_base[maint_fe_req.addr[GROUP_W-1:0]]   <= written_word.base;
+      held_units[maint_fe_req.addr[GROUP_W-1:0]]  <= 1 << written_word.size_class;
+    end
+  end
+
+  // Judged at the falling edge, once the cycle's request has settled
+  always @(negedge clk) begin
+    int unsigned units;
+    take_overlap    = 1'b0;
+    take_misaligned = 1'b0;
+    if (active_write) begin
+      units           = 1 << written_word.size_class;
+      take_misaligned = (written_word.base % units) != 0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if ((g != maint_fe_req.addr[GROUP_W-1:0]) && held_active[g] && (written_word.base < held_base[g] + held_units[g]) &&
+            (held_base[g] < written_word.base + units)) begin
+          take_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) active_write |-> !take_overlap && !take_misaligned)
+  else fail("group made active on a region that is misaligned or still held");
 
   // ===========================================================================
   // Initialization
@@ -415,6 +485,7 @@
 
   // Everything in flight is dropped by a reset
   always @(negedge rst_n) begin
+    statuses_seen  = frames_accepted;
     frame_q        = {};
     status_q       = {};
     access_q       = {};
