@@ -3,6 +3,7 @@
 // =============================================================================
 
 module chn_ecmp_regs
+  import chn_pkg::apply_strobe;
   import chn_ecmp_pkg::*;
 (
     input logic clk,
@@ -113,16 +114,6 @@ module chn_ecmp_regs
   assign word_addr  = {apb_paddr[15:2], 2'b00};
   assign addr_port  = word_addr[3:2];
   assign addr_code  = word_addr[4:2];
-
-  // Write data after byte strobes, against the current register value
-  function automatic logic [31:0] apply_strobe(input logic [31:0] old_value, input logic [31:0] new_value,
-                                               input logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
-    end
-    return result;
-  endfunction
 
   reg_target_e                    dec_target;
   config_id_e                     dec_config;

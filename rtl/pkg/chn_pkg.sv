@@ -365,4 +365,14 @@ package chn_pkg;
     return ~({ADDR_W{1'b1}} >> len);
   endfunction
 
+  // APB4 write data after byte strobes, against the current register value
+  function automatic logic [31:0] apply_strobe(input logic [31:0] old_value, input logic [31:0] new_value,
+                                               input logic [3:0] strobe);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -234,16 +234,6 @@ module chn_regs
     end
   end
 
-  // Write data after byte strobes, against the current register value
-  function automatic logic [31:0] apply_strobe(input logic [31:0] old_value, input logic [31:0] new_value,
-                                               input logic [3:0] strobe);
-    logic [31:0] result;
-    for (int lane = 0; lane < 4; lane++) begin
-      result[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
-    end
-    return result;
-  endfunction
-
   always_comb begin
     dec_target   = REG_NONE;
     dec_mapped   = 1'b0;
