@@ -97,7 +97,9 @@ module chn_l1_chk
   // ===========================================================================
 
   a_slot_latency :
-  assert property (slot_s1.valid || slot_s1.token |-> ##STAGE_CYCLES chn_lookup_chk_pkg::slot_same(level_out.slot, $past(slot_s1, STAGE_CYCLES)))
+  assert property (slot_s1.valid || slot_s1.token |-> ##STAGE_CYCLES chn_lookup_chk_pkg::slot_same(
+      level_out.slot, $past(slot_s1, STAGE_CYCLES)
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
     $error("level-1 output slot is not the input slot of %0d cycles before", STAGE_CYCLES);
