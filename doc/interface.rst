@@ -579,7 +579,8 @@ Registers are reached through APB4 on ``clk``. ``apb_paddr`` is a byte address
 and every register is 32 bits wide at a 4-byte aligned offset. Bits [1:0] of
 the address are ignored. A write changes only the bytes whose ``apb_pstrb`` bit
 is set. ``apb_pready`` is high in the access phase, except for NH_PORT_DATA,
-which adds wait states until the table access is done. ``apb_pslverr`` is set,
+which adds wait states until the table access is done, and it is low while the
+core is in reset, so no access completes then. ``apb_pslverr`` is set,
 and the access has no effect, for an unmapped address, a write to a read-only
 register, or a write of an illegal value (MERGE_SHARE below 2, a PORT_WEIGHT
 of 0), judged on the field after the byte strobes are applied. Reserved bits

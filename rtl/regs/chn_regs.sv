@@ -386,8 +386,10 @@ module chn_regs
     end
   end
 
+  // Ready is held low while the core is in reset, so no transfer completes
+  // against registers that are held in reset
   assign acc_nh_wait = acc_target_q == REG_NH_PORT_DATA && !nh_done;
-  assign apb_pready  = !acc_nh_wait;
+  assign apb_pready  = rst_n && !acc_nh_wait;
   assign apb_pslverr = apb_access && acc_error_q;
   assign apb_prdata  = acc_target_q == REG_NH_PORT_DATA ? 32'(nh_rdata) : acc_rdata_q;
 
