@@ -61,7 +61,7 @@ engine, so one client can drive either block.
    * - ``lookup_req_ready``
      - out
      - 1
-     - request accepted into the port queue when valid and ready are high
+     - request taken into the port queue when valid and ready are high
    * - ``lookup_req_nh``
      - in
      - 14
@@ -191,9 +191,13 @@ Bucket h mod B is the bucket whose index equals the low log2(B) bits of h.
 ---------------
 
 Each port's queue head competes in a deficit-weighted round robin with the
-weights in PORT_WEIGHT. The arbiter grants at most one lookup per port per
-visit, so ports of equal weight are interleaved whatever the weight value, and
-saturated ports share the lookup slots in proportion to their weights. A
+weights in PORT_WEIGHT, counted in requests. Arbitration runs in rounds. A
+round is a series of passes numbered from 1 to the largest weight among the
+eligible ports, and a port of weight w takes part in passes 1 to w. A pass
+grants every port that takes part at most once, in port order starting after
+the port granted last. A saturated port of weight w therefore gets w grants
+in a round, ports of equal weight are interleaved whatever the weight value,
+and saturated ports share the lookup slots in proportion to their weights. A
 request is eligible only if its port has a credit.
 
 The maintenance engine earns one pipeline slot every N cycles while it has
@@ -344,13 +348,22 @@ answered ok.
 ------------------------
 
 Commands, malformed ones included, enter one command queue of 8 entries in
-arrival order and are executed one at a time in that order. A command is
-answered when it is done: when its last table write has been made, and for a
-DESTROY when its region is free again. The next command starts only after the
-previous status has transferred, so statuses return in arrival order.
-``cmd_tready`` is low while the queue holds 8 commands. The CPU can hold
-``sts_tready`` low for any time. The queue then fills and ``cmd_tready`` falls,
-and no command or status is lost.
+arrival order, at their first beat, and are executed one at a time in that
+order. A command leaves the queue when it starts. It is answered when it is
+done: when its last table write has been made, and for a DESTROY when its
+region is free again. The next command starts only after the previous status
+has transferred, so statuses return in arrival order. ``cmd_tready`` is low
+while the queue holds 8 commands. The CPU can hold ``sts_tready`` low for any
+time. The queue then fills, and ``cmd_tready`` falls once 9 commands are
+waiting (8 queued and one executing or holding its status). No command or
+status is lost. The status of a frame of several beats can be offered before
+its last beat has transferred.
+
+STATUS[1] is high from the start of a command until its status transfers.
+FREE_BUCKETS falls in the cycle in which a CREATE takes its region and rises
+in the cycle in which a DESTROY frees it, both before the status is offered.
+GROUPS changes in the cycle in which the status of a CREATE or DESTROY is
+first offered.
 
 5.5 Commit
 ----------
@@ -410,9 +423,10 @@ the buckets that change, as below. Counts are updated as the pass goes.
      - Bucket holding member x
    * - REMOVE g, m, with M' ≥ 1
      - If x = m, the bucket is given to the member of lowest index whose count
-       is below its target at that point, and that member's count rises by one.
+       is below its target at that point. That member's count rises by one and
+       the count of m falls by one.
    * - REMOVE g, m, with M' = 0
-     - Every bucket is written empty.
+     - Every bucket is written empty, and the count of m falls to 0.
    * - ADD g, m
      - While the new member's count is below q, the bucket is given to it if
        the bucket is empty or the count of x is above the target of x at that
@@ -458,7 +472,8 @@ after reset. FREE_BUCKETS gives the number of buckets in free units.
 Registers are reached through APB4 on ``clk``. ``apb_paddr`` is a byte address
 and every register is 32 bits wide at a 4-byte aligned offset. Bits [1:0] of
 the address are ignored. A write changes only the bytes whose ``apb_pstrb`` bit
-is set. ``apb_pready`` is high in the access phase. ``apb_pslverr`` is set, and
+is set. ``apb_pready`` is high in the access phase, and low while the core
+is in reset, so no access completes then. ``apb_pslverr`` is set, and
 the access has no effect, for an unmapped address, a write to a read-only
 register, or a write of an illegal value (GROUP_BASE not a multiple of 1,024,
 MAINT_SHARE below 2, a PORT_WEIGHT of 0), judged on the field after the byte
@@ -631,8 +646,9 @@ first offered, an ADD, REMOVE or REPLACE on a group of B buckets takes at most
 
    T = N · (3 · B + 2) + 400
 
-cycles, and a CREATE at most N · (B + 2) + 400. For B = 4,096 and N = 8 the
-member change bound is 98,720 cycles.
+cycles, a CREATE at most N · (B + 2) + 400 and a DESTROY at most
+N · 2 + 400. For B = 4,096 and N = 8 the member change bound is 98,720
+cycles.
 
 12. Errors
 ==========

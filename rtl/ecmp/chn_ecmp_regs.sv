@@ -251,8 +251,9 @@ module chn_ecmp_regs
     end
   end
 
-  // The access phase always completes in one cycle, and a write lands at its end
-  assign apb_pready  = 1'b1;
+  // The access phase completes in one cycle, and a write lands at its end. Ready
+  // is held low while the core is in reset, so no transfer completes then.
+  assign apb_pready  = rst_n;
   assign apb_pslverr = apb_access && acc_error_q;
   assign apb_prdata  = acc_rdata_q;
   assign write_fire  = apb_access && apb_pwrite && !acc_error_q;
