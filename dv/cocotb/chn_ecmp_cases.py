@@ -859,6 +859,46 @@ async def member_change_time(dut):
     env.check()
 
 
+async def share_setting(dut, size=256):
+    """Lookup share and member change time at other MAINT_SHARE settings."""
+    env, generator = await start(dut, "targets", 120000)
+    group = 200
+    members = await build_group(env, generator, group, size, 3)
+    env.all_ports(env.mixed_source(generator, [group], pass_rate=0.25))
+    for share in (3, 12):
+        await env.write(reg.MAINT_SHARE, share)
+        await env.cycles(50)
+        removed = generator.choice(members)
+        record = await env.send(remove(group, removed), expect=OK_ONLY, wait=False)
+        await env.until(lambda: record.transfer >= 0, 200, "the command transfer")
+        await env.wait_status(record)
+        await env.cycles(LATENCY + 4)
+        took = record.offered - record.transfer
+        kept = sum(env.accepts_between(record.transfer + 1, record.offered)) / max(1, took - 1)
+        bound = member_bound(size, share)
+        env.figure(
+            "MAINT_SHARE %d: REMOVE on %d buckets at full lookup load in %d cycles (bound %d), lookup share %.4f "
+            "(target %.4f)",
+            share,
+            size,
+            took,
+            bound,
+            kept,
+            (share - 1) / share,
+        )
+        if took > bound:
+            env.error(f"MAINT_SHARE {share}: REMOVE took {took} cycles, over the bound of {bound}")
+        if kept < (share - 1) / share:
+            env.error(f"MAINT_SHARE {share}: lookups kept {kept:.4f} of the slots, under {(share - 1) / share:.4f}")
+        members.remove(removed)
+        members.append(new_member(env, generator, members))
+        await env.send(add(group, members[-1]), expect=OK_ONLY)
+    await env.write(reg.MAINT_SHARE, MAINT_SHARE)
+    await env.drain_lookups()
+    await check_group(env, group, "after the share settings")
+    env.check()
+
+
 async def fairness(dut, window=3000):
     env, generator = await start(dut, "targets", 40000)
     await build_group(env, generator, 2, 256, 4)

@@ -8,13 +8,10 @@ import random
 from collections import deque
 from dataclasses import dataclass
 
-import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiStreamFrame
 
-from chn_env import CLOCK_NS, Env, PackedPorts, PortState, TestFailure, read_bit, read_word
+from chn_env import Env, PackedPorts, PortState, TestFailure, read_bit, read_word
 from chn_ecmp_model import RegisterMap, Registers, Resolver, Status, code_name
 from chn_ecmp_model import registers as reg
 from chn_ecmp_model.commands import GROUP_SELECT, GROUPS
@@ -119,29 +116,8 @@ class EcmpEnv(Env):
     # -------------------------------------------------------------------------
 
     async def start(self, reset_cycles=8, wait_ready=True, cycle_limit=None):
-        dut = self.dut
         self.cycle_limit = cycle_limit
-        dut.rst_n.value = 0
-        for group in self.drive_groups:
-            group.drive()
-        dut.cmd_tvalid.value = 0
-        dut.sts_tready.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
-
-        self.cmd = AxiStreamSource(AxiStreamBus.from_prefix(dut, "cmd"), dut.clk, dut.rst_n, reset_active_level=False)
-        self.sts = AxiStreamSink(AxiStreamBus.from_prefix(dut, "sts"), dut.clk, dut.rst_n, reset_active_level=False)
-        logging.disable(logging.INFO)
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk, seednum=self.rng.randrange(1 << 24))
-        logging.disable(logging.NOTSET)
-        self.apb.return_int = True
-        # pslverr is checked by the monitor, because the library fails while it formats its own message
-        self.apb.pslverr_present = False
-        self.apb.pprot_present = False
-        for log in (self.apb.log, self.cmd.log, self.sts.log):
-            log.setLevel(logging.WARNING)
-
-        cocotb.start_soon(self._run())
-        await self.reset(reset_cycles, wait_ready)
+        await super().start(reset_cycles, wait_ready)
 
     def _reset_model(self):
         self.model = Resolver()

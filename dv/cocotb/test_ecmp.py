@@ -72,6 +72,11 @@ async def test_member_change_time(dut):
     await cases.member_change_time(dut)
 
 
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_share_setting(dut):
+    await cases.share_setting(dut)
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_fairness(dut):
     await cases.fairness(dut)

@@ -4,6 +4,8 @@
 
 from dataclasses import dataclass
 
+from chn_model.commands import Status as LpmStatus
+
 OP_CREATE  = 1
 OP_DESTROY = 2
 OP_ADD     = 3
@@ -190,18 +192,8 @@ def malformed_reason(word, beats, group_base):
 # -----------------------------------------------------------------------------
 
 
-@dataclass
-class Status:
-    seq: int
-    code: int
-    reserved: int = 0
-
-    @classmethod
-    def decode(cls, word):
-        return cls(seq=word & SEQ_MASK, code=(word >> 16) & 0x7, reserved=word >> 19)
-
-    def encode(self):
-        return (self.seq & SEQ_MASK) | ((self.code & 0x7) << 16)
+class Status(LpmStatus):
+    """The LPM engine's status layout, with the resolver's codes."""
 
     @property
     def name(self):

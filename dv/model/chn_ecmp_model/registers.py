@@ -2,8 +2,8 @@
 # registers.py : ECMP register map, reset values and write rules
 # =============================================================================
 
-from dataclasses import dataclass
-
+from chn_model.registers import Register as LpmRegister
+from chn_model.registers import RegisterMap as LpmRegisterMap
 from chn_model.registers import merge_bytes
 
 from .commands import CODES, DEFAULT_GROUP_BASE
@@ -42,24 +42,15 @@ def sts_count(code):
     return STS_COUNT + 4 * code
 
 
-@dataclass
-class Register:
-    name: str
-    address: int
-    access: str
-    reset: int
-    mask: int
-
-    @property
-    def writable(self):
-        return self.access in ("RW", "counter")
-
+class Register(LpmRegister):
     @property
     def counter(self):
         return self.access == "counter"
 
 
-class RegisterMap:
+class RegisterMap(LpmRegisterMap):
+    """The LPM engine's map lookups, over the resolver's registers."""
+
     def __init__(self):
         self.registers = {}
         self._add("ID", ID, "RO", ID_VALUE, 0xFFFFFFFF)
@@ -81,18 +72,8 @@ class RegisterMap:
     def _add(self, name, address, access, reset, mask):
         self.registers[address] = Register(name, address, access, reset, mask)
 
-    def __getitem__(self, address):
-        return self.registers[address & ~3]
-
     def __iter__(self):
         return iter(sorted(self.registers.values(), key=lambda register: register.address))
-
-    def mapped(self, address):
-        return (address & ~3) in self.registers
-
-    def name(self, address):
-        register = self.registers.get(address & ~3)
-        return register.name if register else f"0x{address:04x}"
 
     def illegal(self, address, value):
         """A write whose field value, after the byte strobes, the block refuses."""
