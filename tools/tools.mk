@@ -115,8 +115,7 @@ equivalence_run = cd $(1) && $(EQUIVALENCE) --config job.yaml
 # up as the proof needs.
 # $(1) job file, $(2) top, $(3) reference relative to the job folder,
 # $(4) netlist relative to the job folder, $(5) Liberty files, $(6) reset or
-# settled, $(7) wall budget in seconds, $(8) stages folder of the synthesis
-# relative to the job folder (hints)
+# settled, $(7) wall budget in seconds
 define equivalence_job
 ( echo "input_paths:"; \
   echo "  - ['$(3)', '$(3).boxes']"; \
@@ -132,7 +131,6 @@ define equivalence_job
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "control_rule: off"; \
-  echo "hints: ['$(8)']"; \
   echo "budget_wall_s: $(7)" ) > $(1)
 endef
 comma := ,
