@@ -262,7 +262,7 @@ PNR_POWER_UP := 8
 # The netlist of one synthesis run goes to the router and to the netlist
 # simulations side by side. The layout figures are checked apart from the
 # routing, so the equivalence check still runs when a figure is missed.
-PNR_DIR     := $(abspath $(BUILD)/pnr)
+PNR_DIR     := $(abspath $(BUILD)/pnr/$(PNR_BUILD))
 PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_FLOW    := DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/flow \
                SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(NPROC)
@@ -286,7 +286,7 @@ pnr-steps: $(PNR_STEPS)
 $(PNR_DIR)/synth.ok:
 	@mkdir -p $(PNR_DIR)/synth
 	@echo "pnr: synthesis of $(PNR_TOP)"
-	@$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(PNR_SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),$(PNR_DIR)/synth/stages,$(PNR_UNITS),$(PNR_POWER_UP)) \
+	@$(call synth_run,$(PNR_TOP),$(PNR_DIR)/synth,$(PNR_SDC),$(PNR_FILES),$(SLOW_LIBS),$(PNR_PARAMS),$(DONT_USE),,$(PNR_UNITS),$(PNR_POWER_UP)) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis fails"; exit 1; }
 	@touch $@
 
@@ -324,9 +324,8 @@ $(PNR_DIR)/check/%.ok: $(PNR_DIR)/layout.ok
 	@test -f $(PNR_DIR)/check/$*/in/ref.v.boxes || : > $(PNR_DIR)/check/$*/in/ref.v.boxes
 	@$(PYTHON) scripts/unit_netlist.py --netlist $(ROUTED) --ref $(PNR_DIR)/check/$*/in/ref.v \
 	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/routed.v > $(PNR_DIR)/check/$*/cut.log
-	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/check/$*/in/stages
 	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/routed.v,$(SLOW_LIBS),$(call \
-	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)),in/stages)
+	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)))
 	@start=$$(date +%s); $(call equivalence_run,$(PNR_DIR)/check/$*) > $(PNR_DIR)/check/$*/equivalence.log 2>&1; \
 	  code=$$?; took=$$(( $$(date +%s) - start )); \
 	  printf '%-18s %-10s %6d s  %s\n' $* "exit $$code" $$took "$$(grep -c . $(PNR_DIR)/check/$*/in/routed.v) netlist lines" \

@@ -17,6 +17,36 @@ CHECKS = [
 ]
 
 
+def corner_lines(work):
+    """Worst path of each group and the clock latency at each corner, as the layout flow reported them."""
+    reports = sorted(work.glob("reports/*/*/base/6_corners.rpt"))
+    if len(reports) != 1:
+        print(f"FAIL corner report: no 6_corners.rpt under {work}/reports")
+        return 1
+    corner = None
+    group = None
+    latency = None
+    found = 0
+    for line in reports[0].read_text().splitlines():
+        words = line.split()
+        if line.startswith("corner "):
+            corner = words[1]
+        elif " group " in line:
+            group = line.replace("_delay/", " ").replace(" group", "")
+        elif line.startswith("rise -> rise"):
+            latency = "rise"
+        elif latency == "rise" and line.strip().endswith(" latency") and len(words) == 3:
+            print(f"INFO corner {corner} clock latency: {words[0]} to {words[1]} ps")
+            latency = None
+        elif words and words[-1] in ("(MET)", "(VIOLATED)"):
+            print(f"INFO corner {corner} {group}: slack {words[-2]} ps at {words[0]}")
+            found += 1
+    if corner is None or found == 0:
+        print(f"FAIL corner report: no corner or path in {reports[0]}")
+        return 1
+    return 0
+
+
 def main():
     work = Path(sys.argv[1])
     logs = sorted(work.glob("logs/*/*/base"))
@@ -32,6 +62,8 @@ def main():
         failed += 1
     else:
         print(f"PASS routed netlist: {routed[0]}")
+
+    failed += corner_lines(work)
 
     for file_name, key, label, accept in CHECKS:
         path = logs[0] / file_name

@@ -43,3 +43,10 @@ export HOLD_SLACK_MARGIN  = 30
 # Pin swapping rebuilds cones of logic that the equivalence check of the
 # routed netlist then has to find again, so it is left out.
 export SKIP_PIN_SWAP      = 1
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+# Worst setup and hold path and clock latency at each corner
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)corner_report.tcl
