@@ -56,6 +56,10 @@ def create_bound(buckets, share=MAINT_SHARE):
     return share * (buckets + 2) + 400
 
 
+def destroy_bound(share=MAINT_SHARE):
+    return share * 2 + 400
+
+
 def command_cycles(records):
     """Cycles from the later of a command's transfer and the previous status to its own status offer."""
     previous = -1
@@ -615,29 +619,46 @@ async def command_errors(dut):
     env.check()
 
 
-async def queue_and_backpressure(dut, stream=40):
-    env, generator = await start(dut, "queue", 150000)
+async def queue_full(dut):
+    """Status held back: the queue fills, cmd_tready falls, and nothing is lost."""
+    env, generator = await start(dut, "queue", 60000)
     env.all_ports(env.mixed_source(generator, [10, 11], pass_rate=0.2), valid_rate=0.6)
     await build_group(env, generator, 10, 64, 3)
 
-    # Status held back: the queue fills, cmd_tready falls, and nothing is lost
     env.sts.pause = True
-    records = [await env.send(member_change(env, generator, 10) if index % 3 == 0 else destroy(600 + index), wait=False)
-               for index in range(QUEUE_DEPTH + 5)]
+    records = []
+    for index in range(QUEUE_DEPTH + 5):
+        command = member_change(env, generator, 10) if index % 3 == 0 else destroy(600 + index)
+        records.append(await env.send(command, wait=False))
     await env.cycles(2000)
     taken = sum(1 for record in records if record.transfer >= 0)
     ready = int(env.dut.cmd_tready.value)
-    env.log.info("status held: %d commands transferred, cmd_tready %d", taken, ready)
-    if taken not in (QUEUE_DEPTH, QUEUE_DEPTH + 1):
-        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH} queued and one executing at most")
+    status = await env.read(reg.STATUS)
+    env.log.info(
+        "status held: %d commands transferred, cmd_tready %d, first status offered in cycle %d, STATUS 0x%x",
+        taken,
+        ready,
+        records[0].offered,
+        status,
+    )
+    if taken != QUEUE_DEPTH + 1:
+        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH} queued and one holding its status")
     if ready:
         env.error("status held: cmd_tready high with the command queue full")
     env.sts.pause = False
     await env.settle()
     if any(record.status is None or record.status.code < 0 for record in records):
         env.error("status held: a command was lost")
+    await env.drain_lookups()
+    await env.check_counters()
+    env.check()
 
-    # Random status backpressure and command gaps over a stream of changes
+
+async def status_backpressure(dut, stream=40):
+    env, generator = await start(dut, "queue", 150000)
+    env.all_ports(env.mixed_source(generator, [10, 11], pass_rate=0.2), valid_rate=0.6)
+    await build_group(env, generator, 10, 64, 3)
+
     env.set_status_backpressure(0.3)
     commands = []
     for index in range(stream):
@@ -668,18 +689,23 @@ async def destroy_create_reuse(dut, rounds=4):
     await build_group(env, generator, first, 256, 3)
     env.all_ports(env.mixed_source(generator, [first, second], pass_rate=0.05))
     await env.cycles(100)
+    took = []
     for round_index in range(rounds):
         old, new = (first, second) if round_index % 2 == 0 else (second, first)
         base = env.model.current(old).base
-        await env.send(destroy(old), expect=OK_ONLY, wait=False)
+        destroyed = await env.send(destroy(old), expect=OK_ONLY, wait=False)
         await env.send(create(new, 256), expect=OK_ONLY, wait=False)
         members = [new_member(env, generator) for _ in range(generator.randint(1, 3))]
         for member in dict.fromkeys(members):
             await env.send(add(new, member), expect=OK_ONLY, wait=False)
         await env.settle()
+        took.append(destroyed.offered - destroyed.transfer)
         if env.model.current(new).base != base:
             env.error(f"round {round_index}: the new group took unit {env.model.current(new).base}, not {base}")
         await env.cycles(generator.randrange(50, 300))
+    env.figure("DESTROY at full lookup load: %s cycles from transfer to status (bound %d)", took, destroy_bound())
+    if max(took) > destroy_bound():
+        env.error(f"a DESTROY took {max(took)} cycles, over the bound of {destroy_bound()}")
     await env.drain_lookups()
     await env.check_counters()
     env.check()

@@ -42,9 +42,14 @@ async def test_command_errors(dut):
     await cases.command_errors(dut)
 
 
+@cocotb.test(timeout_time=120, timeout_unit="us")
+async def test_queue_full(dut):
+    await cases.queue_full(dut)
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us")
-async def test_queue_and_backpressure(dut):
-    await cases.queue_and_backpressure(dut)
+async def test_status_backpressure(dut):
+    await cases.status_backpressure(dut)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

@@ -10,7 +10,7 @@ COCOTB_CORE_ecmp       := chn_ecmp_core
 
 COCOTB_TESTS_ecmp := test_init_registers test_lookups_full_rate test_resilience test_remove_one_bucket_members \
                      test_refusals_leave_buckets test_every_group_live test_command_errors \
-                     test_queue_and_backpressure test_destroy_create_reuse test_reset_mid_command \
+                     test_queue_full test_status_backpressure test_destroy_create_reuse test_reset_mid_command \
                      test_reset_first_cycle test_lookup_share test_member_change_time test_share_setting test_fairness
 
 # Tests run again from a random start state of every flop and memory
