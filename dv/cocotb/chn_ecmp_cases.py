@@ -4,7 +4,8 @@
 
 import random
 
-from cocotb.triggers import RisingEdge
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from chn_ecmp_env import CREDITS, INIT_LIMIT, LATENCY, LATENCY_LIMIT, QUEUE_DEPTH, READY_AFTER, RESET_DELAY, EcmpEnv
 from chn_ecmp_model import (
@@ -26,7 +27,7 @@ from chn_ecmp_model import (
 )
 from chn_ecmp_model import registers as reg
 from chn_ecmp_model.commands import BUCKETS_FIELD, MEMBER_FIELD, NEW_MEMBER_FIELD, RESERVED_FIELDS
-from chn_env import TestFailure
+from chn_env import TestFailure, read_bit
 
 SEEDS = {
     "registers": 0xEC0101,
@@ -273,6 +274,23 @@ async def check_counters(env, generator):
     await env.cycles(200)
     await env.drain_lookups()
     await env.check_counters()
+
+    # A clear under traffic keeps only events after its access phase
+    env.all_ports(env.mixed_source(generator, [7], pass_rate=0.0))
+    await env.cycles(100)
+    cleared = {}
+    for address in (reg.lookups(0), reg.RESOLVED):
+        await env.write(address, 0)
+        cleared[address] = env.apb_accesses[-1][0]
+    await env.cycles(100)
+    await env.drain_lookups()
+    for address, ports in ((reg.lookups(0), [0]), (reg.RESOLVED, range(env.ports))):
+        accepts = [accept for port in ports for accept in env.port[port].accepts]
+        low = sum(1 for accept in accepts if accept > cleared[address])
+        high = sum(1 for accept in accepts if accept + LATENCY + 2 > cleared[address])
+        seen = await env.read(address)
+        if not low <= seen <= high:
+            env.error(f"{env.map.name(address)} reads {seen} after a clear under traffic, expected {low} to {high}")
 
 
 # -----------------------------------------------------------------------------
@@ -625,6 +643,19 @@ async def queue_full(dut):
     env.all_ports(env.mixed_source(generator, [10, 11], pass_rate=0.2), valid_rate=0.6)
     await build_group(env, generator, 10, 64, 3)
 
+    # Busy and occupancy move before the status of a CREATE or DESTROY transfers
+    for command in (create(12, 128), destroy(12)):
+        env.sts.pause = True
+        record = await env.send(command, expect=OK_ONLY, wait=False)
+        await env.until(lambda: record.offered >= 0, 5000, "the status offer")
+        await env.cycles(2)
+        await env.expect_register(reg.STATUS, reg.STATUS_INIT_DONE | reg.STATUS_BUSY)
+        await env.check_occupancy()
+        env.sts.pause = False
+        await env.wait_status(record)
+        await env.cycles(2)
+        await env.expect_register(reg.STATUS, reg.STATUS_INIT_DONE)
+
     env.sts.pause = True
     records = []
     for index in range(QUEUE_DEPTH + 5):
@@ -781,7 +812,8 @@ async def reset_first_cycle(dut):
 
     for round_index in range(2):
         await env.cycles(generator.randrange(50, 300))
-        await env.reset(cycles=2 + round_index, wait_ready=False)
+        cocotb.start_soon(access_in_reset(env))
+        await env.reset(cycles=5 + round_index, wait_ready=False)
         await registers_in_first_cycle(env)
         record = await env.send(create(1, 128), expect=OK_ONLY, wait=False)
         await env.wait_ready()
@@ -799,6 +831,24 @@ def check_first_transfers(env, record):
     for port, state in enumerate(env.port):
         if not state.transfer_at_ready:
             env.error(f"port {port}: the request offered when ready rose did not transfer in that cycle")
+
+
+async def access_in_reset(env):
+    """An APB access held while rst_n is low, which must not complete."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    dut.apb_paddr.value = reg.ID
+    dut.apb_pwrite.value = 0
+    dut.apb_psel.value = 1
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    for _ in range(2):
+        await ReadOnly()
+        if read_bit(dut.apb_pready) != 0:
+            env.error("apb_pready high in reset")
+        await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
 
 
 async def registers_in_first_cycle(env):
