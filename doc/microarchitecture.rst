@@ -322,19 +322,33 @@ while the step is still the refill target. It is
 never interrupted, so no entry is taken while a step is in progress.
 
 A short entry retires at the end of its only step. A long entry ends a step at
-each group. While groups remain, the engine saves the entry, its delta index,
-its next and last group and its hold pages left per pool, pulses
-``merge_delta_round_start`` and returns to idle. The delta buffer then takes a
-snapshot of the entries that are pending, eligible and short, and offers only
-those, in its usual round robin over VRFs, until none of them is eligible any
-more. Each is merged whole. When the snapshot is exhausted the buffer raises
-``delta_merge_round_done``, and the engine resumes the long entry at its next
-group. It reads the group word and the leaf segment again from the RAMs,
-because a short entry of the round can have rewritten them. A long entry
+each group. Once the group is done and the cover engine has issued the read of
+every cover of the step, the engine pulses ``merge_delta_round_start`` while the
+last covers drain, and it pulses it again at the step end. At each pulse the
+delta buffer takes a snapshot of the entries that are pending, eligible and
+short, and offers only those, in its usual round robin over VRFs, until none of
+them is eligible any more. At the step end, while groups remain, the engine
+saves the entry, its delta index, its next and last group and its hold pages
+left per pool, and returns to idle. Each entry of the snapshot is merged whole.
+When the snapshot is exhausted the buffer raises ``delta_merge_round_done``, and
+the engine resumes the long entry at its next group. It reads the group word and the leaf segment again from the
+RAMs, because a short entry of the round can have rewritten them. A long entry
 therefore takes at least one step after every round, and an entry committed
 after a snapshot waits for the next round. The last step of a long entry
 starts a round as well, which runs after the entry has retired, so the short
 entries then pending are merged before the next long entry is taken.
+
+An empty round needs no return to idle. When the first snapshot is judged
+empty before the step ends and the step borrowed no reserve block, the engine
+moves to the next group at once and reads its group word and leaf segment while
+the covers of the step drain. It holds the build of that group until the step
+before it has ended, with every queue empty, the cover engine idle, every
+reserve page home and the allocator quiet. That step then ends without a second
+snapshot, and an entry committed after the first one waits for the round of the
+next group. The reads of the next group overlap only the cover writes of the
+step before it, which touch no word that the group reads, and the engine keeps
+requests queued across the step boundary, so it keeps asking for merge slots
+while the next group loads.
 
 While a long entry is held, running or suspended, the buffer offers no other
 long entry. Its own delta entry stays frozen and visible to lookups throughout.
@@ -342,9 +356,11 @@ A command on its key shadows it as for any entry being merged, and the new
 entry is taken only after the long entry retires.
 
 The snapshot and the check for a remaining snapshot entry are both registered,
-so the round is judged two cycles after its start and a resume follows an empty
-round within four cycles. An offer standing at the round start is dropped. The
-signals between the engine and the delta buffer are listed below.
+so the round is judged two cycles after its start. A resume from idle follows
+an empty round within four cycles, and a move to the next group requests its
+group word four cycles after the round start. An offer standing at the round
+start is dropped. The signals between the engine and the delta buffer are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -357,7 +373,9 @@ signals between the engine and the delta buffer are listed below.
      - A long entry is held, so no other long entry may be offered
    * - ``merge_delta_round_start``
      - engine to buffer
-     - One-cycle pulse at the end of a step of a long entry with groups left
+     - One-cycle pulse in every step of a long entry once the group is done
+       and every cover read of the step has been issued, and again at the step
+       end
    * - ``delta_merge_round_done``
      - buffer to engine
      - No entry of the current snapshot is still eligible
@@ -451,20 +469,20 @@ was lent from the merge reserve in these runs.
      - 62,285
      - 512
      - 125
-   * - /4 add over 64 groups
-     - 7,831
+   * - /4 add or delete over 64 groups
+     - 8,215
      - 64
-     - 125
+     - 149
    * - /8 add or delete over 256 chunk covers
-     - 4,704 to 4,707
+     - 4,608 to 4,611
      - 4
-     - 1,178
+     - 1,289
    * - /16 add or delete over 256 /24s that hold host routes
      - 94 to 95
      - 1
      -
    * - /24 add that creates a chunk
-     - 422
+     - 446
      - 1
      -
    * - /24 modify or delete in a dense chunk
@@ -476,25 +494,27 @@ was lent from the merge reserve in these runs.
      - 1
      -
    * - /25 add in a new level-3 chunk
-     - 423
+     - 455
      - 1
      -
    * - /10 to /16, mean (maximum)
-     - 121 (144)
+     - 146 (176)
      - 1
      -
    * - /17 to /24, mean (maximum)
-     - 413 (1,756)
+     - 442 (1,756)
      - 1
      -
    * - /25 to /32, mean (maximum)
-     - 593 (771)
+     - 624 (803)
      - 1
      -
 
 A step of a long entry costs at most 1,300 cycles without a reserve return (one
 group rebuild of about 34 accesses and 64 chunk covers of two accesses each),
-which the testbench asserts. A step or entry that borrowed the reserve adds the
+which the testbench asserts. A step that moves on to the next group at once is
+counted until it ends at the build of that group, so it includes the load of
+the next group. A step or entry that borrowed the reserve adds the
 copy-back, at most 2,626 cycles with the largest block lent in every pool, plus
 the reclaim delay of its frees.
 
@@ -757,4 +777,11 @@ allocation mode and frees that land at once, to a depth of 24 cycles, which
 reaches a lend and its return both by a swap and by a free of the lent block.
 The allocator proof runs the whole allocator with a C2 pool of 16 words and
 the reclaim queue to a depth of 36 cycles, which reaches a lend but no
-return, because a return needs the reclaim delay.
+return, because a return needs the reclaim delay. A cover run of the same
+harness (``alloc_cover`` of ``make formal``) reaches a lend in cycle 10 and
+its return by a free of the lent block in cycle 47, in about three
+CPU-minutes. The properties themselves are checked to cycle 36 only. A
+bounded proof to cycle 48 does not fit the few CPU-minutes given to each
+proof: it passed cycle 30 after two minutes, and each further cycle took
+longer than the one before. A return by a swap was not reached by cycle 51 in
+a twelve-minute cover run, so it is shown by the pool proof only.

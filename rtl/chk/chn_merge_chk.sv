@@ -24,6 +24,10 @@ module chn_merge_chk
     input logic                   merge_regs_done,
     input logic                   seq_busy,
     input logic                   step_resume,
+    input logic                   step_end,
+    input logic                   step_ahead_end,
+    input logic                   step_ahead_held,
+    input logic                   seq_build_start,
     input logic                   ramq_idle,
     input logic                   reloc_busy,
 
@@ -70,7 +74,8 @@ module chn_merge_chk
 
   assign take_long = long_entry(delta_merge_len);
 
-  // A step runs from a take or resume to a retirement or round start
+  // A step runs from a take or resume to its end. A step whose next group was
+  // loaded ahead ends when that group starts to build, and the entry stays open.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_open_q    <= 1'b0;
@@ -92,7 +97,7 @@ module chn_merge_chk
       end else if (step_resume) begin
         step_open_q <= 1'b1;
         step_idx_q  <= held_idx_q;
-      end else if (merge_delta_retire || merge_delta_round_start) begin
+      end else if (merge_delta_retire || step_end) begin
         step_open_q <= 1'b0;
       end
       if (merge_delta_retire && held_q && (merge_delta_retire_idx == held_idx_q)) begin
@@ -182,6 +187,9 @@ module chn_merge_chk
   a_resume_held :
   assert property (@(posedge clk) disable iff (!rst_n) step_resume |-> held_q && !step_open_q && !merge_delta_take);
 
+  a_retire_at_step_end :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_retire |-> step_end);
+
   a_round_after_long_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_delta_round_start |-> held_q && step_open_q && (step_idx_q == held_idx_q));
@@ -189,8 +197,12 @@ module chn_merge_chk
   // Nothing of the step is left in flight when it ends
   a_step_end_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    merge_delta_retire || merge_delta_round_start |-> ramq_idle && !reloc_busy && !alloc_open_q &&
+    merge_delta_retire || step_end || step_ahead_end |-> ramq_idle && !reloc_busy && !alloc_open_q &&
       !merge_alloc_req_valid && !merge_alloc_free_valid);
+
+  // A group loaded ahead is built only once the step before it has ended
+  a_build_after_step_end :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_build_start && step_ahead_held |-> step_ahead_end);
 
   a_round_progress :
   assert property (@(posedge clk) disable iff (!rst_n)

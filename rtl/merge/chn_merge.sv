@@ -116,6 +116,7 @@ module chn_merge
   ram_req_t                                               cover_ramq_push_req;
   logic                                                   cover_seq_busy;
   logic                                                   cover_seq_room;
+  logic                                                   cover_step_issued;
 
   logic                                                   seq_alloc_req_valid;
   alloc_req_t                                             step_alloc_req;
@@ -161,6 +162,7 @@ module chn_merge
       .seq_step_node            (seq_step_node),
       .step_seq_ctl             (step_seq_ctl),
       .ramq_seq_idle            (ramq_idle),
+      .cover_step_issued        (cover_step_issued),
       .step_alloc_req           (step_alloc_req),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
       .alloc_merge_rsp_page     (alloc_merge_rsp_page),
@@ -260,7 +262,8 @@ module chn_merge
       .ramq_cover_count      ((seq_cover_ram == RAM_COV2) ? ramq_count[RAM_COV2] : ramq_count[RAM_COV3]),
       .ram_cover_rsp         ((seq_cover_ram == RAM_COV2) ? ram_merge_rsp[RAM_COV2] : ram_merge_rsp[RAM_COV3]),
       .cover_seq_busy        (cover_seq_busy),
-      .cover_seq_room        (cover_seq_room)
+      .cover_seq_room        (cover_seq_room),
+      .cover_step_issued     (cover_step_issued)
   );
 
   // ===========================================================================

@@ -26,7 +26,8 @@ module chn_merge_cover
     input  ram_rsp_t                     ram_cover_rsp,
 
     output logic cover_seq_busy,
-    output logic cover_seq_room
+    output logic cover_seq_room,
+    output logic cover_step_issued
 );
 
   localparam int unsigned READS_MAX = 4;
@@ -128,6 +129,7 @@ module chn_merge_cover
   end
 
   assign cover_seq_busy = pending_valid || reads_valid || build_cover_push_valid;
+  assign cover_step_issued = !pending_valid && !build_cover_push_valid;
 
   // Room for every pointer of one more group, counting the push still in flight
   assign cover_seq_room = (PENDING_W'(pending_count) + PENDING_W'(build_cover_push_valid)) <=

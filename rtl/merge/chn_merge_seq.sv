@@ -297,6 +297,7 @@ module chn_merge_seq
     seq_step_event            = '0;
     seq_step_event.idle       = state_q == ST_IDLE;
     seq_step_event.closing    = state_q == ST_DONE;
+    seq_step_event.build      = state_q == ST_BUILD;
     seq_step_event.alloc_done = store_alloc_done;
     seq_step_event.write      = store.write;
     seq_step_event.parent     = state_q == ST_PARENT;
@@ -328,8 +329,9 @@ module chn_merge_seq
 
   assign seq_busy = state_q != ST_IDLE;
 
-  // A rule build may push a pointer per position, so it waits for room in the cover engine
-  assign build_may_start = cover_seq_room || (build_cfg_q.op == BUILD_SET);
+  // A rule build may push a pointer per position, so it waits for room in the cover engine. A group
+  // loaded ahead is built only once the step before it has ended.
+  assign build_may_start = (cover_seq_room || (build_cfg_q.op == BUILD_SET)) && !step_seq_ctl.hold;
   assign seq_build_start = (state_q == ST_BUILD) && build_may_start;
   assign seq_build_cfg = build_cfg_q;
   assign seq_build_heads_old = heads_old_q;
@@ -642,6 +644,9 @@ module chn_merge_seq
             state_q <= ST_QUIET;
           end else if (step_seq_ctl.done) begin
             state_q <= ST_IDLE;
+          end else if (step_seq_ctl.ahead) begin
+            // Next group of the long entry, loaded while the covers drain
+            state_q <= ST_GROUP_START;
           end
         end
 

@@ -15,6 +15,8 @@ package chn_merge_seq_pkg;
   typedef struct packed {
     logic                  take;
     logic                  resume;
+    logic                  ahead;
+    logic                  hold;
     logic                  lent;
     logic                  done;
     delta_route_t          entry;
@@ -26,6 +28,7 @@ package chn_merge_seq_pkg;
   typedef struct packed {
     logic       idle;
     logic       closing;
+    logic       build;
     logic       alloc_done;
     logic       write;
     logic       parent;

@@ -29,6 +29,7 @@ module chn_merge_step
     input  node_ref_t  seq_step_node,
     output step_ctl_t  step_seq_ctl,
     input  logic       ramq_seq_idle,
+    input  logic       cover_step_issued,
 
     // Allocator
     output alloc_req_t                    step_alloc_req,
@@ -67,6 +68,8 @@ module chn_merge_step
   logic         [ G1_INDEX_W-1:0] group_q;
   logic         [ G1_INDEX_W-1:0] group_last_q;
   logic                           entry_long_q;
+  logic                           round_sent_q;
+  logic                           ahead_q;
 
   // Long entry held across its steps
   logic                           long_held_q;
@@ -90,13 +93,27 @@ module chn_merge_step
   logic                           resume;
   logic                           step_more;
   logic                           step_lent;
+  logic                           step_quiet;
   logic                           step_end;
+  logic                           round_start;
+  logic                           ahead;
+  logic                           ahead_end;
 
   // A step ends once its covers have drained and every reserve page is home again
   assign take_long = long_entry(delta_merge_route.len);
   assign resume = seq.idle && init_done && long_held_q && !delta_merge_valid && delta_merge_round_done;
   assign step_more = (target_q == LEVEL_1) && (group_q != group_last_q);
-  assign step_end = seq.closing && ramq_seq_idle && !step_lent && (alloc_merge_lent == '0) && alloc_merge_quiet;
+  assign step_quiet = ramq_seq_idle && (alloc_merge_lent == '0) && alloc_merge_quiet;
+  assign step_end = seq.closing && step_quiet && !step_lent && !ahead;
+
+  // The round of a long step starts once every cover read of the step has been issued, so it
+  // is judged while the last covers drain. An empty round lets the next group load at once, and
+  // that group is built only after the step before it has ended. A step that still ends takes
+  // the snapshot again, so entries committed during the drain join its round.
+  assign round_start = seq.closing && entry_long_q && ((!round_sent_q && cover_step_issued) || step_end);
+  assign ahead = seq.closing && init_done && step_more && round_sent_q && delta_merge_round_done &&
+      !delta_merge_valid && !step_lent;
+  assign ahead_end = ahead_q && seq.build && step_quiet;
 
   always_comb begin
     step_lent = 1'b0;
@@ -111,6 +128,8 @@ module chn_merge_step
     step_seq_ctl        = '0;
     step_seq_ctl.take   = merge_delta_take;
     step_seq_ctl.resume = resume;
+    step_seq_ctl.ahead  = ahead;
+    step_seq_ctl.hold   = ahead_q && !ahead_end;
     step_seq_ctl.lent   = step_lent;
     step_seq_ctl.done   = step_end;
     step_seq_ctl.entry  = entry_q;
@@ -123,7 +142,7 @@ module chn_merge_step
   assign merge_delta_retire_idx = entry_idx_q;
   // The last step starts a round too, so the short entries then pending go
   // ahead of the next long entry
-  assign merge_delta_round_start = step_end && entry_long_q;
+  assign merge_delta_round_start = round_start;
   assign merge_delta_long_held = long_held_q;
   assign merge_regs_done = merge_delta_retire;
 
@@ -218,6 +237,8 @@ module chn_merge_step
       group_q          <= '0;
       group_last_q     <= '0;
       entry_long_q     <= 1'b0;
+      round_sent_q     <= 1'b0;
+      ahead_q          <= 1'b0;
       long_held_q      <= 1'b0;
       long_entry_q     <= '0;
       long_charged_q   <= 1'b0;
@@ -261,6 +282,20 @@ module chn_merge_step
         target_q        <= LEVEL_1;
         group_q         <= long_group_q;
         group_last_q    <= long_last_q;
+      end else if (ahead) begin
+        group_q <= group_q + 1'b1;
+      end
+
+      // Round of the step and the group loaded ahead
+      if (step_end || ahead) begin
+        round_sent_q <= 1'b0;
+      end else if (round_start) begin
+        round_sent_q <= 1'b1;
+      end
+      if (ahead) begin
+        ahead_q <= 1'b1;
+      end else if (ahead_end) begin
+        ahead_q <= 1'b0;
       end
 
       // Blocks for the new node

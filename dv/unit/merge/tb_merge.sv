@@ -384,7 +384,7 @@ module tb;
     end
     if (merge_delta_take || u_dut.u_step.resume) begin
       retired = 1'b0;
-    end else if (merge_delta_retire || merge_delta_round_start) begin
+    end else if (u_dut.u_step.step_end) begin
       retired = 1'b1;
     end
   end

@@ -228,6 +228,9 @@
   longint unsigned step_max;
   int unsigned     step_count;
   bit              round_watch;
+  bit              round_armed;
+  longint unsigned armed_begin;
+  int unsigned     armed_size;
   longint unsigned round_begin;
   int unsigned     round_size;
   longint unsigned round_short_total;
@@ -264,6 +267,7 @@
     if (!rst_n) begin
       step_open   = 1'b0;
       round_watch = 1'b0;
+      round_armed = 1'b0;
     end else begin
       if (merge_delta_take) begin
         if (step_open) begin
@@ -285,15 +289,27 @@
         step_long  = 1'b1;
         step_start = cycle;
       end
-      if (merge_delta_round_start && !merge_delta_retire) begin
-        step_finish();
-        round_watch       = 1'b1;
-        round_begin       = cycle;
-        round_size        = 0;
-        round_short_total = 0;
+      // The round starts while the step's last covers drain, and bounds the step after it
+      if (merge_delta_round_start) begin
+        round_armed = 1'b1;
+        armed_begin = cycle;
+        armed_size  = 0;
         foreach (pending_q[i]) begin
-          if (!is_long(pending_q[i].route)) round_size++;
+          if (!is_long(pending_q[i].route)) armed_size++;
         end
+      end
+      if ((u_dut.u_step.step_end && !merge_delta_retire) || u_dut.u_step.ahead_end) begin
+        step_finish();
+        round_watch       = round_armed;
+        round_begin       = armed_begin;
+        round_size        = armed_size;
+        round_short_total = 0;
+        round_armed       = 1'b0;
+      end
+      if (u_dut.u_step.ahead_end) begin
+        step_open  = 1'b1;
+        step_long  = 1'b1;
+        step_start = cycle;
       end
       if (merge_delta_retire) begin
         if (!step_open) begin
@@ -303,6 +319,9 @@
           round_short_total += cycle - step_start;
         end
         step_finish();
+        if (step_long) begin
+          round_armed = 1'b0;
+        end
       end
     end
   end
