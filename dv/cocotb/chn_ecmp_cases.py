@@ -16,7 +16,7 @@ from chn_ecmp_model import (
     CODE_MALFORMED,
     CODE_OK,
     MAX_MEMBERS,
-    OP_REMOVE,
+    OP_CREATE,
     Command,
     add,
     count_pass,
@@ -413,16 +413,22 @@ async def resilient_change(env, group, size, command):
     await env.settle()
     after = await env.read_group(group, size)
     rewrites = (await env.read(reg.REWRITES) - rewrites) & 0xFFFFFFFF
-    changed = [bucket for bucket in range(size) if before[bucket] != after[bucket]]
-    outcome = record.entry.outcome if record.entry else None
-    if outcome is None:
+    compare_change(env, record, before, after, rewrites)
+
+
+def compare_change(env, record, before, after, rewrites):
+    """Buckets that changed against the minimum and the model's rewrites."""
+    command = record.command
+    if record.entry is None:
+        env.error(f"{command}: no frame seen for it")
         return
+    outcome = record.entry.outcome
+    changed = [bucket for bucket in range(len(before)) if before[bucket] != after[bucket]]
     env.log.info("%s: %d buckets changed, minimum %d, REWRITES +%d", command, len(changed), outcome.minimum, rewrites)
     if len(changed) != outcome.minimum:
         env.error(f"{command}: {len(changed)} buckets changed, the minimum is {outcome.minimum}")
-    if command.opcode != OP_REMOVE or len(members_of(env, group)) > 0:
-        if changed != outcome.written:
-            env.error(f"{command}: buckets {changed[:8]} changed, the model rewrites {outcome.written[:8]}")
+    if changed != outcome.written:
+        env.error(f"{command}: buckets {changed[:8]} changed, the model rewrites {outcome.written[:8]}")
     if rewrites != outcome.minimum:
         env.error(f"{command}: REWRITES rose by {rewrites}, {outcome.minimum} buckets were rewritten")
 
@@ -644,10 +650,15 @@ async def queue_full(dut):
     await build_group(env, generator, 10, 64, 3)
 
     # Busy and occupancy move before the status of a CREATE or DESTROY transfers
-    for command in (create(12, 128), destroy(12)):
+    for command in (create(12, 1024), destroy(12)):
         env.sts.pause = True
+        groups = env.model.tables.active_groups
         record = await env.send(command, expect=OK_ONLY, wait=False)
-        await env.until(lambda: record.offered >= 0, 5000, "the status offer")
+        if command.opcode == OP_CREATE:
+            await env.cycles(300)
+            await env.expect_register(reg.GROUPS, groups)
+            await env.expect_register(reg.FREE_BUCKETS, env.model.tables.free_buckets)
+        await env.until(lambda: record.offered >= 0, 20000, "the status offer")
         await env.cycles(2)
         await env.expect_register(reg.STATUS, reg.STATUS_INIT_DONE | reg.STATUS_BUSY)
         await env.check_occupancy()
@@ -925,11 +936,20 @@ async def member_change_time(dut):
     group = 128
     members = await big_group(env, generator, group, 3)
     env.all_ports(env.mixed_source(generator, [group, 129], pass_rate=0.25))
-    await env.cycles(100)
     added = new_member(env, generator, members)
-    await timed_change(env, add(group, added), "ADD")
-    await timed_change(env, remove(group, members[1]), "REMOVE")
-    await timed_change(env, replace(group, added, new_member(env, generator, members + [added])), "REPLACE")
+    changes = (
+        (add(group, added), "ADD"),
+        (remove(group, members[1]), "REMOVE"),
+        (replace(group, added, new_member(env, generator, members + [added])), "REPLACE"),
+    )
+    before = await env.read_group(group, BIG_GROUP)
+    for command, label in changes:
+        rewrites = await env.read(reg.REWRITES)
+        await env.cycles(100)
+        record = await timed_change(env, command, label)
+        after = await env.read_group(group, BIG_GROUP)
+        compare_change(env, record, before, after, (await env.read(reg.REWRITES) - rewrites) & 0xFFFFFFFF)
+        before = after
     await env.drain_lookups()
     await env.check_counters()
     env.check()
