@@ -593,3 +593,69 @@ and the registers are listed below.
        access phase, configuration changed only by a write without error and
        always legal, counters cleared by a write and otherwise counting their
        events
+
+11. Formal Proofs
+=================
+
+Two bounded proofs run under ``make formal``. The package fixes the table
+sizes, so both proofs run their units at full size and bound the number of
+cycles instead.
+
+The command order proof runs ``chn_ecmp_maint`` with its command unit and
+engine. Initialization takes more than 1,024 cycles, so the proof script first
+simulates reset and initialization with every slot granted and no command
+offered, and the solver starts from the state reached, with every group absent
+and no command queued. From there the command stream, the status ready and the
+slot grants are free inputs, and the command beats follow the stream rules.
+Read data returns exactly MAINT_RSP_DELAY cycles after its grant with a free
+value, so a group read can find any group word and a DESTROY reaches its
+group-absent write without an earlier CREATE. The region allocator is replaced
+by a model that answers an allocation at any cycle after its request with any
+result and moves the free count by one on every take and release. Reset is
+held high during the proof.
+
+The allocator proof runs ``chn_ecmp_region`` from reset. The solver picks one
+watched unit and drives requests and releases as the engine does: one
+allocation at a time, and a release only of an aligned region, never during an
+allocation, and of the watched unit only while it is owned.
+
+The proofs, their properties and depths are listed below. The run times were
+measured with ``make formal`` on this machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - Depth
+     - Run time
+   * - Command order
+     - no status offered, no region freed or taken and no bucket written within
+       ECMP_LATENCY + 4 cycles of a group-absent write; no region freed without
+       a group-absent write; no slot granted while a status waits; a waiting
+       status unchanged until it transfers; no status without an unanswered
+       command
+     - 35 cycles after initialization
+     - about 5 minutes
+   * - Allocator
+     - an answer only to a request; every region handed out aligned to its
+       size; no unit handed out while it is owned
+     - 48 cycles from reset
+     - about 2.5 minutes
+
+At its depth the command order proof reaches one DESTROY from its transfer to
+the release of its region (the group-absent write is granted after about 16
+cycles and the region is released 18 cycles later) and the status that
+follows. A CREATE reaches only its first bucket writes and an ADD, REMOVE or
+REPLACE only its count pass, so their statuses lie beyond the bound. The
+allocator proof reaches two allocations with a release between them, because
+an allocation is answered 19 cycles after its request.
+
+Both proofs were also run on copies with a fault planted: with the drain cut
+to ECMP_LATENCY + 1 cycles the command order proof fails, and with the
+alignment shift dropped from the allocator's base the allocator proof fails.
+
+The same properties run in simulation as concurrent assertions in the engine's
+unit testbench, observed at the unit's ports. A region made active by a group
+word must there be aligned and must not overlap the region of another active
+group, which is the port-level form of the allocator proof.
