@@ -308,6 +308,10 @@
     run_measured("ADD, 64 buckets", ECMP_ADD, 80, 0, member_nh(2));
     run_measured("REMOVE, 64 buckets", ECMP_REMOVE, 80, 0, member_nh(1));
     run_measured("CREATE, 4,096 buckets", ECMP_CREATE, 81, 4096);
+
+    // A first member and a last member write every bucket, the worst case
+    run_measured("ADD first member, 4,096 buckets", ECMP_ADD, 81, 0, member_nh(20));
+    run_measured("REMOVE last member, 4,096 buckets", ECMP_REMOVE, 81, 0, member_nh(20));
     idle_percent = 95;
     for (int i = 0; i < 4; i++) run(ECMP_ADD, 81, 0, member_nh(20 + i));
     idle_percent = 0;
@@ -381,7 +385,7 @@
     case_example();
     case_drain();
     case_queue_full();
-    for (int seed = 1; seed <= 3; seed++) case_random(seed, 120);
+    for (int seed = 1; seed <= 4; seed++) case_random(seed, 150);
     reset_engine();
     case_all_groups();
     case_reset_mid();

@@ -353,6 +353,10 @@
                            accesses[i].addr - effect.base * UNIT_BUCKETS));
           end
           if (bucket_reads + 1 == effect.buckets) count_done = accesses[i].cycle + RSP_DELAY;
+        end else if (effect.counted && (bucket_reads < 2 * effect.buckets) &&
+                     (accesses[i].addr != effect.base * UNIT_BUCKETS + bucket_reads - effect.buckets)) begin
+          fail($sformatf("%s: rewrite pass read %0d at bucket %0d, out of order", name, bucket_reads - effect.buckets,
+                         accesses[i].addr - effect.base * UNIT_BUCKETS));
         end
         bucket_reads++;
       end
