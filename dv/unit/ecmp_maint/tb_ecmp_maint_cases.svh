@@ -293,6 +293,44 @@
     run(ECMP_ADD, 72, 0, member_nh(9));
   endtask
 
+  // Resets at random points of random commands, each with the next command
+  // held on the stream through reset and initialization
+  task automatic case_reset_random();
+    int unsigned pick;
+    $display("[%0d] case: resets at random points", cycle);
+    void'($urandom(17));
+    idle_percent = 60;
+    for (int round = 0; round < 8; round++) begin
+      run(ECMP_CREATE, 90, 256);
+      run(ECMP_ADD, 90, 0, member_nh(1));
+      run(ECMP_ADD, 90, 0, member_nh(2));
+      pick = $urandom % 5;
+      case (pick)
+        0: send(ECMP_DESTROY, 90);
+        1: send(ECMP_CREATE, 91, 1024);
+        2: send(ECMP_ADD, 90, 0, member_nh(3));
+        3: send(ECMP_REMOVE, 90, 0, member_nh(1));
+        default: send(ECMP_REPLACE, 90, 0, member_nh(2), member_nh(4));
+      endcase
+      repeat ($urandom % 1500) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (1 + $urandom % 3) @(posedge clk);
+      ref_reset();
+      cmd_tvalid <= 1'b1;
+      cmd_tdata  <= beat_of(ECMP_CREATE, 90, 64);
+      cmd_tlast  <= 1'b1;
+      rst_n      <= 1'b1;
+      wait_init();
+      while (!cmd_tready) @(posedge clk);
+      cmd_tvalid <= 1'b0;
+      cmd_tlast  <= 1'b0;
+      wait_idle();
+      run(ECMP_ADD, 90, 0, member_nh(5));
+      run(ECMP_DESTROY, 90);
+    end
+    idle_percent = 50;
+  endtask
+
   // ===========================================================================
   // Section 11 bound in grant-limited runs
   // ===========================================================================
@@ -389,5 +427,6 @@
     reset_engine();
     case_all_groups();
     case_reset_mid();
+    case_reset_random();
     case_bound();
   endtask
