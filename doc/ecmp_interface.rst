@@ -349,14 +349,14 @@ answered ok.
 
 Commands, malformed ones included, enter one command queue of 8 entries in
 arrival order, at their first beat, and are executed one at a time in that
-order. A command leaves the queue when it starts. It is answered when it is
-done: when its last table write has been made, and for a DESTROY when its
-region is free again. The next command starts only after the previous status
-has transferred, so statuses return in arrival order. ``cmd_tready`` is low
-while the queue holds 8 commands. The CPU can hold ``sts_tready`` low for any
-time. The queue then fills, and ``cmd_tready`` falls once 9 commands are
-waiting (8 queued and one executing or holding its status). No command or
-status is lost. The status of a frame of several beats can be offered before
+order. A command is answered when it is done: when its last table write has
+been made, and for a DESTROY when its region is free again. It leaves the
+queue when its status transfers, so the 8 entries include the command that is
+executing or holding its status. The next command starts only after the
+previous status has transferred, so statuses return in arrival order.
+``cmd_tready`` is low while the queue holds 8 commands. The CPU can hold
+``sts_tready`` low for any time. The queue then fills and ``cmd_tready``
+falls, and no command or status is lost. The status of a frame of several beats can be offered before
 its last beat has transferred.
 
 STATUS[1] is high from the start of a command until its status transfers.
