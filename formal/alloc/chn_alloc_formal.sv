@@ -142,6 +142,7 @@ module chn_alloc_formal
   assign lent_c2 = lent[POOL_C2];
   logic             free_fire;
   logic [WORDS-1:0] rsp_mask;
+  logic             lend_freed;
 
   assign req_fire  = env_req_valid && req_ready;
   assign free_fire = env_free_valid && free_ready;
@@ -220,9 +221,15 @@ module chn_alloc_formal
       open_wait    <= '0;
       lend_open    <= 1'b0;
       lend_page    <= '0;
+      lend_freed   <= 1'b0;
       lent_c2_q    <= 1'b0;
     end else begin
       lent_c2_q <= lent_c2;
+      if (rsp_valid && rsp_lent) begin
+        lend_freed <= 1'b0;
+      end else if (free_fire && lend_open && free_addr[3:2] == lend_page) begin
+        lend_freed <= 1'b1;
+      end
       if (rsp_valid && rsp_lent) begin
         lend_open <= 1'b1;
         lend_page <= rsp_addr[3:2];
@@ -379,6 +386,10 @@ module chn_alloc_formal
       if (open_valid && open_covered) begin
         assert (open_wait < AGE_W'(FAST_BOUND));
       end
+
+      // Lend and return of the reserve
+      cover (rsp_valid && rsp_lent);
+      cover (lent_c2_q && !lent_c2 && lend_freed);
     end
   end
 
