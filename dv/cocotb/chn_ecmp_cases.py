@@ -683,8 +683,8 @@ async def queue_full(dut):
         records[0].offered,
         status,
     )
-    if taken != QUEUE_DEPTH + 1:
-        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH} queued and one holding its status")
+    if taken != QUEUE_DEPTH:
+        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH}, the one holding its status included")
     if ready:
         env.error("status held: cmd_tready high with the command queue full")
     env.sts.pause = False
