@@ -7,7 +7,17 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from chn_ecmp_env import CREDITS, INIT_LIMIT, LATENCY, LATENCY_LIMIT, QUEUE_DEPTH, READY_AFTER, RESET_DELAY, EcmpEnv
+from chn_ecmp_env import (
+    CREDITS,
+    INIT_LIMIT,
+    LATENCY,
+    LATENCY_LIMIT,
+    PORT_QUEUE,
+    QUEUE_DEPTH,
+    READY_AFTER,
+    RESET_DELAY,
+    EcmpEnv,
+)
 from chn_ecmp_model import (
     CODE_ABSENT,
     CODE_EXISTS,
@@ -356,6 +366,10 @@ async def lookups_full_rate(dut, cycles=6000, commands=14):
     await env.cycles(300)
     if env.port[1].results != before or credits_left(env, 1) != 0:
         env.error(f"port 1: {env.port[1].results - before} results while it had no credit left")
+    waiting = len(env.port[1].pending)
+    env.log.info("port 1 without credits: %d requests wait in its queue", waiting)
+    if waiting != PORT_QUEUE:
+        env.error(f"port 1 without credits: {waiting} requests taken beyond its credits, its queue holds {PORT_QUEUE}")
     env.traffic(1, source)
     await env.cycles(300)
     await env.drain_lookups()
