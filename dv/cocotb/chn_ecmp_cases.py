@@ -698,7 +698,7 @@ async def queue_full(dut):
         status,
     )
     if taken != QUEUE_DEPTH:
-        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH}, the one holding its status included")
+        env.error(f"status held: {taken} commands transferred, expected {QUEUE_DEPTH} with the one holding its status")
     if ready:
         env.error("status held: cmd_tready high with the command queue full")
     env.sts.pause = False
@@ -1025,7 +1025,7 @@ async def fairness(dut, window=3000):
     for port in range(env.ports):
         share = counts[port] / total
         wait = env.max_wait(port, begin, end)
-        env.figure("fairness, all saturated: port %d gets %.4f of the lookups, longest wait %s cycles", port, share, wait)
+        env.figure("fairness, all saturated: port %d gets %.4f of the lookups, longest wait %s", port, share, wait)
         if share < 1 / env.ports - 0.01:
             env.error(f"saturated: port {port} gets {share:.4f} of the lookups with equal weights")
         if wait is not None and wait > 8:
@@ -1067,7 +1067,7 @@ async def fairness(dut, window=3000):
         slots = counts[port] / (end - begin)
         wait = env.max_wait(port, begin, end)
         env.figure(
-            "fairness, port 0 offering 3x: port %d gets %.4f of the slots (target 0.25), longest wait %s cycles (limit 8)",
+            "fairness, port 0 offering 3x: port %d gets %.4f of the slots (target 0.25), longest wait %s (limit 8)",
             port,
             slots,
             wait,

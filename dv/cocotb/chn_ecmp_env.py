@@ -464,9 +464,10 @@ class EcmpEnv(Env):
             lookup.seen = seen
             allowed = self.model.results(lookup.nh, lookup.hash, accept)
             if seen not in allowed:
+                expected = " or ".join(format_result(item) for item in sorted(allowed))
                 self.error(
                     f"port {port}: nh {lookup.nh} hash 0x{lookup.hash:04x} accepted {accept}: "
-                    f"seen {format_result(seen)}, expected {' or '.join(format_result(item) for item in sorted(allowed))}"
+                    f"seen {format_result(seen)}, expected {expected}"
                 )
             if group[port]:
                 if resolved[port]:
