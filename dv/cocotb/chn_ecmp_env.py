@@ -124,6 +124,7 @@ class EcmpEnv(Env):
         self.model = Resolver()
         self.registers = Registers(self.map)
         self.records = {}
+        self.outstanding = set()
         self.order = deque()
         self.cmd_beats = []
         self.apb_accesses = []
@@ -390,6 +391,7 @@ class EcmpEnv(Env):
         for port, state in enumerate(self.port):
             if ready[port] and state.first_ready is None:
                 state.first_ready = self.cycle
+                state.transfer_at_ready = state.offer is not None
         if cmd_ready and self.cmd_first_ready is None:
             self.cmd_first_ready = self.cycle
         if self.cycle == self.ready_cycle + READY_AFTER:
@@ -399,38 +401,16 @@ class EcmpEnv(Env):
                            f"command ready in {self.cmd_first_ready})")
 
     def _enter_reset(self):
-        self.in_reset = True
-        self.ready_cycle = None
-        self.reset_release = None
-        for state in self.port:
-            state.offer = None
-            state.pending.clear()
-            state.owed = 0
-            state.returns = []
-            state.return_index = 0
-            state.results = state.resolved = state.unresolved = 0
-            state.transfer_at_ready = False
-            state.first_ready = None
-            state.last_accept = -(10**9)
         for record in self.order:
             record.status = Status(record.command.seq, -1)
-        self._reset_model()
+        for state in self.port:
+            state.resolved = state.unresolved = 0
+            state.first_ready = None
+        super()._enter_reset()
 
     # -------------------------------------------------------------------------
     # Lookup monitor and scoreboard
     # -------------------------------------------------------------------------
-
-    def _sample_lookups(self, ready):
-        for port, state in enumerate(self.port):
-            offer = state.offer
-            if offer is not None and ready[port]:
-                offer.transfer = self.cycle
-                if self.cycle == state.first_ready:
-                    state.transfer_at_ready = True
-                state.pending.append(offer)
-                state.offer = None
-            if state.pending and self.cycle - state.pending[0].transfer > LOOKUP_WATCH:
-                raise TestFailure(f"port {port}: request from cycle {state.pending[0].transfer} has no result")
 
     def _sample_results(self):
         valid = self.rsp_valid.read()
