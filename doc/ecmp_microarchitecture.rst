@@ -644,10 +644,11 @@ measured with ``make formal`` on this machine.
      - about 2.5 minutes
 
 At its depth the command order proof reaches one DESTROY from its transfer to
-the release of its region (the group-absent write is granted after about 16
-cycles and the region is released 18 cycles later) and the status that
-follows. A CREATE reaches only its first bucket writes and an ADD, REMOVE or
-REPLACE only its count pass, so their statuses lie beyond the bound. The
+the release of its region. The group-absent write is granted 15 cycles after
+the start at the earliest, and the release shows in the free count 19 cycles
+later, in the last cycle of the bound. The status of that DESTROY lies beyond
+the bound, as do all but the first bucket writes of a CREATE and all of an
+ADD, REMOVE or REPLACE after its first count-pass reads. The
 allocator proof reaches two allocations with a release between them, because
 an allocation is answered 19 cycles after its request.
 
