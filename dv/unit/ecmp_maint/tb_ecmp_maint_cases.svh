@@ -332,7 +332,7 @@
   endtask
 
   // ===========================================================================
-  // Section 11 bound in grant-limited runs
+  // Command times in grant-limited runs
   // ===========================================================================
 
   task automatic case_bound();

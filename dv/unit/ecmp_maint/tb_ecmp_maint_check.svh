@@ -445,7 +445,7 @@
       fail($sformatf("%s: %0d groups, expected %0d", name, status.groups, ref_active_groups()));
     end
 
-    // Section 11 bound, for a command sent to an idle engine
+    // Command time bound, for a command sent to an idle engine
     if (measure_next) begin
       measure_next = 1'b0;
       figure_q.push_back('{name: measure_name, cycles: status.offered - frame.transfer_cycle,
@@ -509,7 +509,7 @@
     return result;
   endfunction
 
-  // Every status code of every opcode that the specification can give
+  // Every refusal and both ok and malformed for every opcode
   function automatic void print_codes();
     string line;
     $display("Statuses by opcode and code (ok, malformed, absent, exists, full, limit):");
@@ -522,7 +522,7 @@
         (code_seen[ECMP_DESTROY][ECMP_STS_ABSENT] == 0) || (code_seen[ECMP_ADD][ECMP_STS_LIMIT] == 0) ||
         (code_seen[ECMP_ADD][ECMP_STS_EXISTS] == 0) || (code_seen[ECMP_REMOVE][ECMP_STS_ABSENT] == 0) ||
         (code_seen[ECMP_REPLACE][ECMP_STS_EXISTS] == 0) || (code_seen[ECMP_REPLACE][ECMP_STS_ABSENT] == 0)) begin
-      fail("a refusal of the specification was never given");
+      fail("a refusal was never given");
     end
     for (int opcode = ECMP_CREATE; opcode <= ECMP_REPLACE; opcode++) begin
       if ((code_seen[opcode][ECMP_STS_OK] == 0) || (code_seen[opcode][ECMP_STS_MALFORMED] == 0)) begin

@@ -32,7 +32,7 @@
     return beat;
   endfunction
 
-  // Sends one frame; beats after the first carry random data
+  // Sends one frame, with random data in the beats after the first
   task automatic send_frame(input logic [ECMP_CMD_W-1:0] beat, input int beats = 1);
     for (int i = 0; i < beats; i++) begin
       while (($urandom % 100) < gap_percent) @(posedge clk);
