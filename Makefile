@@ -239,9 +239,10 @@ PNR_UNITS_ecmp   :=
 PNR_ALONE_ecmp   :=
 PNR_UNRESET_ecmp :=
 
-# Wall budget of each equivalence job in seconds, with its own for the
-# delta buffer's entry selection
+# Wall budget of each equivalence job in seconds, with their own for the
+# delta buffer and its entry selection
 PNR_BUDGET                 := 1200
+PNR_BUDGET_chn_delta_buf   := 2400
 PNR_BUDGET_chn_delta_offer := 900
 PNR_BUDGET_chn_delta_find  := 600
 
@@ -290,7 +291,9 @@ $(PNR_DIR)/synth.ok:
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis fails"; exit 1; }
 	@touch $@
 
-$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
+# The references are written from the RTL that was synthesized, before the
+# layout, so that an edit of the sources during a run cannot reach them
+$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok $(PNR_JOBS:%=$(PNR_DIR)/check/%/in/ref.v)
 	@echo "pnr: floorplan to routing"
 	@$(call layout_flow,$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP),finish) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the layout flow fails"; exit 1; }
@@ -314,14 +317,15 @@ $(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok)
 	@cat $(PNR_JOBS:%=$(PNR_DIR)/check/%/result.txt) | tee $(PNR_DIR)/check/summary.txt
 	@touch $@
 
-$(PNR_DIR)/check/%.ok: $(PNR_DIR)/layout.ok
-	@rm -rf $(PNR_DIR)/check/$*
-	@mkdir -p $(PNR_DIR)/check/$*/in
-	@echo "pnr: routed $* against the RTL"
-	@$(call synth_reference,$(call equivalence_top_of,$*),$(PNR_DIR)/check/$*/in/ref.v,$(PNR_FILES),$(call \
+$(PNR_DIR)/check/%/in/ref.v: $(PNR_DIR)/synth.ok
+	@mkdir -p $(@D)
+	@$(call synth_reference,$(call equivalence_top_of,$*),$@,$(PNR_FILES),$(call \
 	  equivalence_params,$*),$(MACRO_LIBS),$(filter-out $*,$(PNR_UNITS))) \
 	  > $(PNR_DIR)/check/$*/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/$*/ref.log; echo "pnr: no reference for $*"; exit 1; }
-	@test -f $(PNR_DIR)/check/$*/in/ref.v.boxes || : > $(PNR_DIR)/check/$*/in/ref.v.boxes
+	@test -f $@.boxes || : > $@.boxes
+
+$(PNR_DIR)/check/%.ok: $(PNR_DIR)/layout.ok
+	@echo "pnr: routed $* against the RTL"
 	@$(PYTHON) scripts/unit_netlist.py --netlist $(ROUTED) --ref $(PNR_DIR)/check/$*/in/ref.v \
 	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/routed.v > $(PNR_DIR)/check/$*/cut.log
 	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/routed.v,$(SLOW_LIBS),$(call \
