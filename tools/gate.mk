@@ -22,3 +22,10 @@ gate_record = $(call COCOTB_ENV,lpm4,$(3),$(4)) COCOTB_TEST_MODULES=test_gate_re
               PYTHONPATH=dv/gate:dv/cocotb:dv/model:dv/tests/cases CHN_REPLAY_DIR=$(5) \
               timeout $(GATE_TIMEOUT) $(SIMULATOR) sim $(addprefix -f ,$(1)) --top chn_lpm4_top \
               $(addprefix -G ,$(2)) --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED)
+
+# The ECMP netlist is small enough to run a top-level test under cocotb
+# $(1) netlist, $(2) cell models, $(3) file lists, $(4) test name,
+# $(5) results file
+gate_cocotb_ecmp = $(call COCOTB_ENV,ecmp,$(4),$(5)) timeout $(GATE_TIMEOUT) \
+                   $(SIMULATOR) sim $(addprefix -f ,$(3)) $(1) $(2) --top chn_ecmp_top -nospecify \
+                   --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED)
