@@ -181,10 +181,12 @@ $(BUILD)/formal/%.ok: FORCE
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
+# Under make -j the runs take the caller's job slots, the top-level tests
+# first. Each test has the wall clock of a suite run.
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table at $(MUTANT_TABLE)"; exit 1; }
 	@$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
-	  --known $(KNOWN_ISSUES) --jobs $(NPROC)
+	  --known $(KNOWN_ISSUES) --jobs $(NPROC) --timeout $(or $(COCOTB_TIMEOUT),900)
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -269,8 +271,7 @@ PNR_FLOW    := DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(PNR_DIR)/flow \
                SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(NPROC)
 ROUTED      := $(PNR_DIR)/flow/results/asap7/$(PNR_BUILD)/base/6_final.v
 PNR_JOBS    := top $(PNR_UNITS)
-PNR_STEPS   := $(addprefix $(PNR_DIR)/,figures.ok equivalence.ok) \
-               $(if $(filter lpm4,$(PNR_BUILD)),$(PNR_DIR)/gate.ok)
+PNR_STEPS   := $(addprefix $(PNR_DIR)/,figures.ok equivalence.ok gate.ok)
 
 .PHONY: pnr-steps gate
 
@@ -279,8 +280,7 @@ pnr:
 	@test -f $(PNR_FILES) || { echo "pnr: no file list $(PNR_FILES)"; exit 1; }
 	@rm -rf $(PNR_DIR)
 	@$(MAKE) --no-print-directory -k -j2 pnr-steps
-	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL$(if \
-	  $(filter lpm4,$(PNR_BUILD)),$(comma) netlist runs clean)"
+	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL, netlist runs clean"
 
 pnr-steps: $(PNR_STEPS)
 
@@ -359,7 +359,8 @@ GATE_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
 include tools/gate.mk
 
 $(PNR_DIR)/gate.ok: $(PNR_DIR)/synth.ok
-	@$(MAKE) --no-print-directory gate GATE_NETLIST=$(PNR_NETLIST) GATE_DIR=$(PNR_DIR)/gate
+	@$(MAKE) --no-print-directory $(if $(filter ecmp,$(PNR_BUILD)),gate-ecmp,gate) GATE_NETLIST=$(PNR_NETLIST) \
+	  GATE_DIR=$(PNR_DIR)/gate
 	@touch $@
 
 .PHONY: gate-steps
@@ -403,6 +404,29 @@ $(GATE_DIR)/replay.ok: $(GATE_DIR)/record.ok
 	@grep -E '^[1-9][0-9]* cycles replayed, [1-9][0-9]* results checked, 0 failed' $(GATE_DIR)/replay/sim.log \
 	  > $(GATE_DIR)/replay/result.txt || { echo "gate: replay did not finish"; exit 1; }
 	@touch $@
+
+# The ECMP netlist runs a reset from unknown state and, under cocotb, the
+# top-level test GATE_TEST_ecmp, whose results file decides as in the suite.
+GATE_TEST_ecmp := test_init_registers
+
+.PHONY: gate-ecmp
+
+gate-ecmp:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@test -n "$(COCOTB_VPI)" || { echo "gate: cocotb is not installed"; exit 1; }
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)/reset_x $(GATE_DIR)/$(GATE_TEST_ecmp)
+	@echo "gate: ECMP reset from unknown state"
+	@$(call gate_sim,$(GATE_NETLIST),$(GATE_CELLS),dv/gate/ecmp_reset_x.f,tb,) \
+	  > $(GATE_DIR)/reset_x/sim.log 2>&1 || { tail -20 $(GATE_DIR)/reset_x/sim.log; echo "gate: reset run fails"; exit 1; }
+	@grep -E '^[1-9][0-9]* cycles checked, 0 failed' $(GATE_DIR)/reset_x/sim.log \
+	  || { echo "gate: reset run did not finish"; exit 1; }
+	@echo "gate: ECMP $(GATE_TEST_ecmp)"
+	@$(call gate_cocotb_ecmp,$(GATE_NETLIST),$(GATE_CELLS),dv/gate/ecmp.f,$(GATE_TEST_ecmp),$(GATE_DIR)/$(GATE_TEST_ecmp)/results.xml) \
+	  > $(GATE_DIR)/$(GATE_TEST_ecmp)/sim.log 2>&1; echo $$? > $(GATE_DIR)/$(GATE_TEST_ecmp)/sim.rc
+	@$(PYTHON) dv/cocotb/merge_results.py --build ecmp_netlist --out $(GATE_DIR)/results.xml \
+	  $(GATE_TEST_ecmp)=$(GATE_DIR)/$(GATE_TEST_ecmp)/results.xml | tee $(GATE_DIR)/summary.txt
+	@! grep -q '^FAIL' $(GATE_DIR)/summary.txt
 
 # -----------------------------------------------------------------------------
 # Capacity of the full build, outside CI

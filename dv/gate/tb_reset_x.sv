@@ -1,60 +1,120 @@
 // =============================================================================
-// tb_reset_x.sv : netlist reset from unknown state
+// tb_reset_x.sv : netlist reset from unknown state, lpm4 or ECMP
 // =============================================================================
 
 `timescale 1ns / 1ps
 
+// CHN_ECMP selects the ECMP resolver in place of the lpm4 build
 module tb;
+`ifdef CHN_ECMP
+  import chn_ecmp_pkg::*;
+  localparam logic [31:0] ID_VALUE = 32'h4543_4D50;
+  localparam int unsigned REQ_TAG_W = ECMP_TAG_W;
+  localparam int unsigned CMD_W = ECMP_CMD_W;
+  localparam int unsigned STS_W = ECMP_STS_W;
+`else
   import chn_pkg::*;
+  localparam logic [31:0] ID_VALUE = 32'h4348_4E4C;
+  localparam int unsigned REQ_TAG_W = TAG_W;
+  localparam int unsigned CMD_W = CMD_DATA_W;
+  localparam int unsigned STS_W = STS_DATA_W;
+`endif
 
-  localparam int unsigned NUM_PORTS    = 4;
-  localparam int unsigned X_CYCLES     = 4;
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned X_CYCLES = 4;
   localparam int unsigned RESET_CYCLES = 4;
-  localparam int unsigned READY_LIMIT  = 20_000 + 16;
-  localparam int unsigned TAIL_CYCLES  = 16;
-  localparam logic [15:0] ADDR_ID      = 16'h0000;
-  localparam logic [15:0] ADDR_STATUS  = 16'h0008;
-  localparam logic [31:0] ID_VALUE     = 32'h4348_4E4C;
+  localparam int unsigned READY_LIMIT = 20_000 + 16;
+  localparam int unsigned TAIL_CYCLES = 16;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_STATUS = 16'h0008;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic [       NUM_PORTS-1:0]           lookup_req_valid;
-  logic [       NUM_PORTS-1:0]           lookup_req_ready;
-  logic [       NUM_PORTS-1:0][VRF_W-1:0] lookup_req_vrf;
-  logic [       NUM_PORTS-1:0][ADDR_W-1:0] lookup_req_addr;
-  logic [       NUM_PORTS-1:0][TAG_W-1:0] lookup_req_tag;
-  logic [       NUM_PORTS-1:0]           lookup_rsp_valid;
-  logic [       NUM_PORTS-1:0]           lookup_rsp_hit;
-  logic [       NUM_PORTS-1:0][ NH_W-1:0] lookup_rsp_nh;
-  logic [       NUM_PORTS-1:0][LEN_W-1:0] lookup_rsp_len;
-  logic [       NUM_PORTS-1:0][TAG_W-1:0] lookup_rsp_tag;
-  logic [       NUM_PORTS-1:0]           lookup_credit_return;
-  logic                                  cmd_tvalid;
-  logic                                  cmd_tready;
-  logic [      CMD_DATA_W-1:0]           cmd_tdata;
-  logic                                  cmd_tlast;
-  logic                                  sts_tvalid;
-  logic                                  sts_tready;
-  logic [      STS_DATA_W-1:0]           sts_tdata;
-  logic                                  sts_tlast;
-  logic                                  apb_psel;
-  logic                                  apb_penable;
-  logic                                  apb_pwrite;
-  logic [                15:0]           apb_paddr;
-  logic [                31:0]           apb_pwdata;
-  logic [                 3:0]           apb_pstrb;
-  logic [                 2:0]           apb_pprot;
-  logic [                31:0]           apb_prdata;
-  logic                                  apb_pready;
-  logic                                  apb_pslverr;
+  logic                                clk;
+  logic                                rst_n;
+  logic [NUM_PORTS-1:0]                lookup_req_valid;
+  logic [NUM_PORTS-1:0]                lookup_req_ready;
+  logic [NUM_PORTS-1:0][REQ_TAG_W-1:0] lookup_req_tag;
+  logic [NUM_PORTS-1:0]                lookup_rsp_valid;
+  logic [NUM_PORTS-1:0][REQ_TAG_W-1:0] lookup_rsp_tag;
+  logic [NUM_PORTS-1:0]                lookup_credit_return;
+  logic                                cmd_tvalid;
+  logic                                cmd_tready;
+  logic [    CMD_W-1:0]                cmd_tdata;
+  logic                                cmd_tlast;
+  logic                                sts_tvalid;
+  logic                                sts_tready;
+  logic [    STS_W-1:0]                sts_tdata;
+  logic                                sts_tlast;
+  logic                                apb_psel;
+  logic                                apb_penable;
+  logic                                apb_pwrite;
+  logic [         15:0]                apb_paddr;
+  logic [         31:0]                apb_pwdata;
+  logic [          3:0]                apb_pstrb;
+  logic [          2:0]                apb_pprot;
+  logic [         31:0]                apb_prdata;
+  logic                                apb_pready;
+  logic                                apb_pslverr;
 
-  logic                                  checking;
-  logic                                  in_reset;
-  int                                    failures;
-  int                                    checked_cycles;
+  logic                                checking;
+  logic                                in_reset;
+  int                                  failures;
+  int                                  checked_cycles;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+`ifdef CHN_ECMP
+  logic [NUM_PORTS-1:0][MEMBER_W-1:0] lookup_req_nh;
+  logic [NUM_PORTS-1:0][  HASH_W-1:0] lookup_req_hash;
+  logic [NUM_PORTS-1:0]               lookup_rsp_resolved;
+  logic [NUM_PORTS-1:0]               lookup_rsp_group;
+  logic [NUM_PORTS-1:0][MEMBER_W-1:0] lookup_rsp_nh;
+
+  assign lookup_req_nh   = '0;
+  assign lookup_req_hash = '0;
+
+  chn_ecmp_top u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lookup_req_valid    (lookup_req_valid),
+      .lookup_req_ready    (lookup_req_ready),
+      .lookup_req_nh       (lookup_req_nh),
+      .lookup_req_hash     (lookup_req_hash),
+      .lookup_req_tag      (lookup_req_tag),
+      .lookup_rsp_valid    (lookup_rsp_valid),
+      .lookup_rsp_resolved (lookup_rsp_resolved),
+      .lookup_rsp_group    (lookup_rsp_group),
+      .lookup_rsp_nh       (lookup_rsp_nh),
+      .lookup_rsp_tag      (lookup_rsp_tag),
+      .lookup_credit_return(lookup_credit_return),
+      .cmd_tvalid          (cmd_tvalid),
+      .cmd_tready          (cmd_tready),
+      .cmd_tdata           (cmd_tdata),
+      .cmd_tlast           (cmd_tlast),
+      .sts_tvalid          (sts_tvalid),
+      .sts_tready          (sts_tready),
+      .sts_tdata           (sts_tdata),
+      .sts_tlast           (sts_tlast),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (apb_pprot),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr)
+  );
+`else
+  logic [NUM_PORTS-1:0][ VRF_W-1:0] lookup_req_vrf;
+  logic [NUM_PORTS-1:0][ADDR_W-1:0] lookup_req_addr;
+  logic [NUM_PORTS-1:0]             lookup_rsp_hit;
+  logic [NUM_PORTS-1:0][  NH_W-1:0] lookup_rsp_nh;
+  logic [NUM_PORTS-1:0][ LEN_W-1:0] lookup_rsp_len;
+
+  assign lookup_req_vrf  = '0;
+  assign lookup_req_addr = '0;
 
   chn_lpm4_top u_dut (
       .clk                 (clk),
@@ -89,6 +149,7 @@ module tb;
       .apb_pready          (apb_pready),
       .apb_pslverr         (apb_pslverr)
   );
+`endif
 
   // ===========================================================================
   // Control outputs
@@ -145,8 +206,6 @@ module tb;
     in_reset             = 1'b0;
     rst_n                = 1'b1;
     lookup_req_valid     = '0;
-    lookup_req_vrf       = '0;
-    lookup_req_addr      = '0;
     lookup_req_tag       = '0;
     lookup_credit_return = '0;
     cmd_tvalid           = 1'b0;
