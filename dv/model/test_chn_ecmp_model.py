@@ -15,6 +15,7 @@ from chn_ecmp_model import (
     UNITS,
     Command,
     RegisterMap,
+    Registers,
     Regions,
     Resolver,
     Status,
@@ -306,3 +307,37 @@ def test_register_rules():
     assert registers.refused(reg.lookups(1), 5, 0x0, 0) is False
     assert registers.refused(reg.ID, 0, 0x0, 0) is True
     assert all(registers.refused(address, 0, 0xF, 0) for address in registers.unmapped_samples())
+
+
+def test_destroy_then_create_reuses_the_region():
+    model = Resolver()
+    nh = DEFAULT_GROUP_BASE + 8
+    model.transfer(1, frame(create(8, 256), 1))
+    model.transfer(2, frame(add(8, 31), 2))
+    model.status(40, 1, CODE_OK)
+    model.status(80, 2, CODE_OK)
+    base = model.current(8).base
+    model.transfer(90, frame(destroy(8), 3))
+    model.transfer(91, frame(create(9, 256), 4))
+    assert model.current(9).base == base
+    assert model.results(nh, 3, 95) == {(1, 1, 31), (0, 1, 0)}
+    model.status(120, 3, CODE_OK)
+    assert model.results(nh, 3, 121) == {(0, 1, 0)}
+    assert model.results(DEFAULT_GROUP_BASE + 9, 3, 121) == {(0, 1, 0)}
+
+
+def test_command_not_yet_transferred_is_not_seen():
+    model = Resolver()
+    nh = DEFAULT_GROUP_BASE + 2
+    model.transfer(10, frame(create(2, 64), 1))
+    model.status(50, 1, CODE_OK)
+    model.transfer(60, frame(add(2, 9), 2))
+    assert model.results(nh, 0, 60) == {(0, 1, 0)}
+    assert model.results(nh, 0, 61) == {(0, 1, 0), (1, 1, 9)}
+
+
+def test_register_writes():
+    registers = Registers(RegisterMap())
+    assert registers.write(reg.MAINT_SHARE, 0x1234, 0x1) == 0x14
+    assert registers.write(reg.GROUP_BASE, 0xFFFF0800, 0xF) == 0x0800
+    assert registers.write(reg.ID, 5, 0xF) is None
