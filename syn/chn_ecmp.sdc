@@ -28,8 +28,9 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # It is set as source latency, which stays after the tree is built. This
 # takes away the setup credit that the late capture clock would otherwise
 # give the inputs, and lets the minimum input delay meet the late capture
-# clock at hold. The insertion delay is the slow corner's, as make pnr
-# measured it on the reduced lpm4 (529 to 566 ps to the flops).
+# clock at hold. The insertion delay is the slow corner's of the reduced
+# lpm4 (529 to 566 ps to the flops, make pnr), which stands until make pnr
+# has measured this block's own tree.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_port]
 
