@@ -60,6 +60,11 @@ $(foreach build,$(COCOTB_BUILDS),$(eval cocotb-$(build): $(COCOTB_DIR)/$(build)/
 
 comma := ,
 
+# Under make -j every run takes a slot of the calling make, so that the
+# targets of make ci share the cores and no run waits on an overloaded
+# machine. Alone, the suite takes NPROC.
+SUBMAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC))
+
 # The runs named in COCOTB_SLOW_<build> start first, so the longest runs
 # overlap the rest of the suite
 cocotb_order = $(foreach test,$(COCOTB_SLOW_$(1)),$(filter $(test),$(COCOTB_TESTS_$(1)))) \
@@ -70,7 +75,7 @@ define cocotb_build
 $(COCOTB_DIR)/$(1)/results.xml: FORCE
 	@rm -rf $(COCOTB_DIR)/$(1)
 	@mkdir -p $(COCOTB_DIR)/$(1)
-	@$$(MAKE) --no-print-directory -k -j$(NPROC) \
+	@$$(MAKE) --no-print-directory -k $$(SUBMAKE_JOBS) \
 	  $(foreach test,$(call cocotb_order,$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
 	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
 	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
@@ -100,7 +105,9 @@ $(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_build,$(build))))
 # Verilator runs for line and branch coverage
 # -----------------------------------------------------------------------------
 
-COCOTB_VERILATOR_ARGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+# The testbench reaches the top's ports alone, so only they are public. Every
+# signal public made the coverage runs about a third slower.
+COCOTB_VERILATOR_ARGS := --vpi --public-flat-rw --public-depth 1 --prefix Vtop -o Vtop --timescale 1ns/1ps \
                          --coverage-line --coverage-user --assert -Wno-fatal -Wno-lint -Wno-style \
                          -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator"
 
@@ -112,7 +119,7 @@ $(COCOTB_DIR)/verilator_$(1)/model/Vtop: $(wildcard rtl/*/*.sv) $(wildcard rtl/*
 	$(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top $(COCOTB_VERILATOR_ARGS) \
 	  $(addprefix -G,$(COCOTB_PARAMS_$(1))) $(COCOTB_FILES_$(1)) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  > $$(@D)/verilate.log 2>&1 || { tail -30 $$(@D)/verilate.log; exit 1; }
-	$(MAKE) --no-print-directory -j$(NPROC) -C $$(@D) -f Vtop.mk > $$(@D)/compile.log 2>&1 \
+	$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk > $$(@D)/compile.log 2>&1 \
 	  || { tail -30 $$(@D)/compile.log; exit 1; }
 
 $(COCOTB_DIR)/verilator_$(1)/%/coverage.dat: $(COCOTB_DIR)/verilator_$(1)/model/Vtop FORCE

@@ -21,9 +21,10 @@ COVERAGE_UNITS := $(filter-out alloc merge,$(UNIT_BENCHES))
 # test target, so the runs here go on past every failure.
 COVERAGE_RUN_ARGS := +verilator+error+limit+1000000
 
-COVERAGE_UNIT_ARGS  := --binary --timing --assert --coverage-line --coverage-user --top-module tb \
+# The models are verilated here and compiled by make, so the compile takes
+# job slots of the calling make as every other run does
+COVERAGE_UNIT_ARGS  := --cc --exe --main --timing --assert --coverage-line --coverage-user --top-module tb \
                        -Wno-fatal -Wno-lint -Wno-style
-COVERAGE_BUILD_JOBS ?= 4
 
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
@@ -54,10 +55,12 @@ $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) model"
-	@$(VERILATOR) -cc --exe --build -j $(COVERAGE_BUILD_JOBS) -Mdir $$(@D) --top-module chn_$(1)_top \
+	@$(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top \
 	  $(COCOTB_VERILATOR_ARGS) $(addprefix -G,$(COCOTB_PARAMS_$(1))) $(COCOTB_FILES_$(1)) \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
+	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not verilate"; exit 1; }
+	@$$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk >> $$(@D)/build.log 2>&1 \
+	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
 
 $(COVERAGE_DIR)/cocotb/$(1)/%/coverage.dat: $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop FORCE
 	@rm -rf $$(@D)
@@ -82,8 +85,10 @@ $(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) bench"
-	@$(VERILATOR) $(COVERAGE_UNIT_ARGS) -j $(COVERAGE_BUILD_JOBS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
-	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
+	@$(VERILATOR) $(COVERAGE_UNIT_ARGS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
+	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
+	@$$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk >> $$(@D)/build.log 2>&1 \
+	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
 
 $(COVERAGE_DIR)/unit/$(1)/coverage.dat: $(COVERAGE_DIR)/unit/$(1)/model/Vtb FORCE
 	@rm -f $$@ $$(@D)/sim.log $$(@D)/sim.rc $$(@D)/seconds
@@ -112,8 +117,8 @@ coverage-runs: $(COVERAGE_ORDER:%=$(COVERAGE_DIR)/%/coverage.dat)
 $(COVERAGE_MERGED): FORCE
 	@mkdir -p $(@D)
 	@rm -f $@
-	@$(MAKE) --no-print-directory -k -j$(NPROC) coverage-models
-	@$(MAKE) --no-print-directory -k -j$(NPROC) coverage-runs
+	@$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) coverage-models
+	@$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) coverage-runs
 	@for run in $(COVERAGE_RUNS); do \
 	  echo "$$(cat $(COVERAGE_DIR)/$$run/seconds) $$run"; \
 	done | sort -rn > $(COVERAGE_DURATIONS)
