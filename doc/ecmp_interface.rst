@@ -459,9 +459,14 @@ then go, in ascending bucket order, 2 to index 1, 2 to index 2, 2 to index 3,
 
 The bucket table is divided into 1,024 units of 64 buckets. A group of B
 buckets owns a region of B/64 units that starts at a multiple of B/64 units.
-CREATE takes the free region of its size with the lowest start. It is refused
-full when no such region is free. A DESTROY returns the region. Units are free
-after reset. FREE_BUCKETS gives the number of buckets in free units.
+Free space is kept as free blocks. A free block is an aligned run of 2^j free
+units (j from 0 to 6) whose buddy, the other half of the aligned run of
+2^(j+1) units that holds it, is not all free. At j = 6 every aligned run of 64
+free units is a free block. CREATE takes the smallest free block of at least
+B/64 units, the one with the lowest start among blocks of that size, and uses
+its lowest B/64 units. It is refused full when no free block is large enough.
+A DESTROY returns the region's units. Units are free after reset.
+FREE_BUCKETS gives the number of buckets in free units.
 
 8. Registers
 ============

@@ -49,6 +49,9 @@ module chn_ecmp_region
   // Search walk
   // ===========================================================================
 
+  // The walk takes the smallest free block that holds the class, a block
+  // being free when all its units are free and its buddy is not, and takes
+  // the lowest part of it. Among free blocks of one size the lowest start wins.
   logic                                       walk_active_q;
   logic [       BLOCK_W-1:0]                  walk_block_q;
   logic [  SIZE_CLASS_W-1:0]                  class_q;
@@ -59,19 +62,21 @@ module chn_ecmp_region
   logic [       BLOCK_W-1:0]                  word_block_q;
   logic [   BLOCK_UNITS-1:0]                  word_q;
 
-  // Free region stage
+  // Free block stage
   logic                                       free_valid_q;
   logic                                       free_last_q;
   logic [       BLOCK_W-1:0]                  free_block_q;
-  logic [   BLOCK_UNITS-1:0]                  free_vector_q;
   logic [  SIZE_CLASSES-1:0][BLOCK_UNITS-1:0] level;
-  logic [   BLOCK_UNITS-1:0]                  free_vector;
+  logic [  SIZE_CLASSES-1:0][BLOCK_UNITS-1:0] whole;
+  logic [  SIZE_CLASSES-1:0][BLOCK_UNITS-1:0] whole_q;
 
   // Result
   logic                                       found_q;
   logic [        UNIT_W-1:0]                  found_base_q;
-  logic                                       first_valid;
-  logic [BLOCK_OFFSET_W-1:0]                  first_index;
+  logic [  SIZE_CLASS_W-1:0]                  found_size_q;
+  logic                                       pick_valid;
+  logic [  SIZE_CLASS_W-1:0]                  pick_size;
+  logic [BLOCK_OFFSET_W-1:0]                  pick_index;
   logic                                       commit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,31 +115,47 @@ module chn_ecmp_region
       word_last_q  <= walk_block_q == BLOCK_W'(BLOCKS - 1);
     end
     if (word_valid_q) begin
-      free_vector_q <= free_vector;
-      free_block_q  <= word_block_q;
-      free_last_q   <= word_last_q;
+      whole_q      <= whole;
+      free_block_q <= word_block_q;
+      free_last_q  <= word_last_q;
     end
   end
 
-  // Free regions of every class, one reduction level a class
+  // Free aligned blocks of every size, then those whose buddy is not free
   always_comb begin
     level    = '0;
     level[0] = ~word_q;
-    for (int unsigned size_class = 1; size_class < SIZE_CLASSES; size_class++) begin
-      for (int unsigned region = 0; region < (BLOCK_UNITS >> size_class); region++) begin
-        level[size_class][region] = level[size_class-1][2*region] && level[size_class-1][2*region+1];
+    for (int unsigned size = 1; size < SIZE_CLASSES; size++) begin
+      for (int unsigned block = 0; block < (BLOCK_UNITS >> size); block++) begin
+        level[size][block] = level[size-1][2*block] && level[size-1][2*block+1];
       end
     end
-    free_vector = level[class_q];
+    whole = '0;
+    for (int unsigned size = 0; size < SIZE_CLASSES; size++) begin
+      for (int unsigned block = 0; block < (BLOCK_UNITS >> size); block++) begin
+        if (size == SIZE_CLASSES - 1) begin
+          whole[size][block] = level[size][block];
+        end else begin
+          whole[size][block] = level[size][block] && !level[size+1][block/2];
+        end
+      end
+    end
   end
 
+  // Smallest free block of this word that holds the class, lowest first
   always_comb begin
-    first_valid = 1'b0;
-    first_index = '0;
-    for (int index = BLOCK_UNITS - 1; index >= 0; index--) begin
-      if (free_vector_q[index]) begin
-        first_valid = 1'b1;
-        first_index = BLOCK_OFFSET_W'(index);
+    pick_valid = 1'b0;
+    pick_size  = '0;
+    pick_index = '0;
+    for (int size = SIZE_CLASSES - 1; size >= 0; size--) begin
+      if (SIZE_CLASS_W'(size) >= class_q && whole_q[size] != '0) begin
+        pick_valid = 1'b1;
+        pick_size  = SIZE_CLASS_W'(size);
+        for (int block = BLOCK_UNITS - 1; block >= 0; block--) begin
+          if (whole_q[size][block]) begin
+            pick_index = BLOCK_OFFSET_W'(block << size);
+          end
+        end
       end
     end
   end
@@ -143,14 +164,16 @@ module chn_ecmp_region
     if (!rst_n) begin
       found_q      <= 1'b0;
       found_base_q <= '0;
+      found_size_q <= '0;
       commit_q     <= 1'b0;
     end else begin
       commit_q <= free_valid_q && free_last_q;
       if (alloc_req) begin
         found_q <= 1'b0;
-      end else if (free_valid_q && first_valid && !found_q) begin
+      end else if (free_valid_q && pick_valid && (!found_q || pick_size < found_size_q)) begin
         found_q      <= 1'b1;
-        found_base_q <= {free_block_q, first_index << class_q};
+        found_base_q <= {free_block_q, pick_index};
+        found_size_q <= pick_size;
       end
     end
   end
