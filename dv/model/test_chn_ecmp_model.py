@@ -236,6 +236,18 @@ def test_regions_lowest_aligned():
     assert regions.free_buckets == (UNITS - 9) * 64
 
 
+def test_regions_smallest_block():
+    """A lone free unit is taken before a pair is split."""
+    regions = Regions()
+    for unit in range(UNITS):
+        assert regions.allocate(64) == unit
+    for unit in (0, 1, 5):
+        regions.release(unit, 64)
+    assert regions.allocate(64) == 5
+    assert regions.allocate(128) == 0
+    assert regions.allocate(64) is None
+
+
 def test_every_group_at_64_then_mixed():
     """Review case EC-3: 1,024 groups of 64 buckets fill the table exactly."""
     tables = Tables()

@@ -25,6 +25,7 @@ from .rebalance import add_member, count_pass, remove_member, replace_member
 UNITS        = 1024
 UNIT_BUCKETS = MIN_BUCKETS
 BUCKETS      = UNITS * UNIT_BUCKETS
+MAX_BLOCK_UNITS = 4096 // UNIT_BUCKETS
 
 
 # -----------------------------------------------------------------------------
@@ -40,13 +41,29 @@ class Regions:
         self.free_units = UNITS
 
     def allocate(self, buckets):
-        """Lowest free aligned region of the size, or None when there is none."""
+        """Lowest part of the smallest free block that holds the region, or None."""
         units = buckets // UNIT_BUCKETS
-        for start in range(0, UNITS, units):
-            if not any(self.used[start : start + units]):
-                self.used[start : start + units] = [True] * units
-                self.free_units -= units
-                return start
+        start = self._best_block(units)
+        if start is not None:
+            self.used[start : start + units] = [True] * units
+            self.free_units -= units
+        return start
+
+    def _all_free(self, start, units):
+        return not any(self.used[start : start + units])
+
+    def _best_block(self, units):
+        """A free block is an aligned run of free units whose buddy is not all
+        free (the largest size has no buddy). The smallest that holds the
+        region wins, and among blocks of one size the lowest start."""
+        size = units
+        while size <= MAX_BLOCK_UNITS:
+            for start in range(0, UNITS, size):
+                if not self._all_free(start, size):
+                    continue
+                if size == MAX_BLOCK_UNITS or not self._all_free(start ^ size, size):
+                    return start
+            size *= 2
         return None
 
     def release(self, start, buckets):
@@ -57,8 +74,7 @@ class Regions:
         self.free_units += units
 
     def fits(self, buckets):
-        units = buckets // UNIT_BUCKETS
-        return any(not any(self.used[start : start + units]) for start in range(0, UNITS, units))
+        return self._best_block(buckets // UNIT_BUCKETS) is not None
 
     @property
     def free_buckets(self):

@@ -113,16 +113,23 @@
   // Regions
   // ===========================================================================
 
+  function automatic bit ref_units_free(input int start, input int units);
+    for (int u = start; u < start + units; u++) begin
+      if (ref_unit_used[u]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Lowest part of the smallest free block that holds the class. A free block
+  // is an aligned run of free units whose buddy is not all free, and among
+  // blocks of one size the lowest start wins.
   function automatic int ref_find_region(input int size_class);
-    int  units;
-    bit  room;
-    units = 1 << size_class;
-    for (int start = 0; start < UNITS; start += units) begin
-      room = 1'b1;
-      for (int u = start; u < start + units; u++) begin
-        room &= !ref_unit_used[u];
+    for (int size = 1 << size_class; size <= 64; size *= 2) begin
+      for (int start = 0; start < UNITS; start += size) begin
+        if (ref_units_free(start, size) && ((size == 64) || !ref_units_free(start ^ size, size))) begin
+          return start;
+        end
       end
-      if (room) return start;
     end
     return -1;
   endfunction
