@@ -498,11 +498,15 @@ starts at a multiple of its size, so no region spans two blocks.
 
 A CREATE starts a walk over the 16 blocks in ascending order, one block per
 cycle, in three pipeline stages. The first registers the block's 64 flags. The
-second reduces them to the free regions of every class with an AND tree (level
-k of the tree holds 64 / 2\ :sup:`k` flags) and keeps the level of the
-requested class. The third takes the lowest free region of the first block that
-has one. The result is ready 19 cycles after the request, and it is the free
-region of the class with the lowest start, or full when no block has one.
+second reduces them with an AND tree to the free runs of every size (level j of
+the tree holds 64 / 2\ :sup:`j` flags) and keeps, at each level, the runs whose
+buddy at the same level is not free. These are the free blocks of a buddy
+allocator, so no free list is stored. The third takes, among the levels from the
+requested class up, the smallest level that holds a free block and the lowest
+block at that level, and keeps it when it is smaller than the best of the
+blocks walked before. The result is ready 19 cycles after the request. It is
+the lowest part of the smallest free block that holds the class, lowest start
+first, or full when no block holds one.
 
 7.2 Take and release
 --------------------
