@@ -153,7 +153,7 @@ def list_files(root, listing):
     return files
 
 
-def run_proof(tree, row, timeout):
+def run_proof(tree, row, timeout, jobs):
     # The job names the unchanged sources as @GOLD@ and the mutated copy as @GATE@,
     # and the files of a list as @GOLD_FILES(list)@ or @GATE_FILES(list)@
     job = Path("dv/mutants/equiv") / f"{row['id']}.eqy"
@@ -166,7 +166,7 @@ def run_proof(tree, row, timeout):
         text = text.replace(f"@{side}@", str(root))
     resolved = tree / f"mutant_{row['id']}.eqy"
     resolved.write_text(text)
-    command = ["eqy", "-j", str(os.cpu_count() or 1), "-f", str(resolved), "-d", str(tree / "equiv")]
+    command = ["eqy", "-j", str(jobs), "-f", str(resolved), "-d", str(tree / "equiv")]
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=tree)
     except subprocess.TimeoutExpired:
@@ -181,8 +181,9 @@ def run_proof(tree, row, timeout):
 def run_test(tree, row, test, timeout, proofs):
     if test.startswith("unit.") and not proofs:
         return run_unit_bench(tree, test.split(".", 1)[1], timeout)
+    # A row of the table proves in its own job slot, the proof option on every core
     if test == "equiv" or proofs:
-        return run_proof(tree, row, timeout)
+        return run_proof(tree, row, timeout, (os.cpu_count() or 1) if proofs else 1)
     return run_top_test(tree, test, timeout)
 
 
