@@ -196,7 +196,7 @@
     join_none
     repeat (400) @(posedge clk);
     held = frame_q.size();
-    if ((held < CMD_QUEUE_DEPTH) || (held > CMD_QUEUE_DEPTH + 1) || cmd_tready) begin
+    if ((held != CMD_QUEUE_DEPTH) || cmd_tready) begin
       fail($sformatf("status held: %0d commands taken, cmd_tready %0d", held, cmd_tready));
     end else begin
       passed++;
@@ -220,6 +220,17 @@
     send(ECMP_DESTROY, 8);
     send(ECMP_CREATE, 8, 128);
     send(ECMP_CREATE, 9, 64);
+    wait_idle();
+
+    // Lone free units are taken before a free pair is split
+    send(ECMP_DESTROY, 2);
+    send(ECMP_DESTROY, 3);
+    send(ECMP_DESTROY, 13);
+    send(ECMP_CREATE, 2, 64);
+    send(ECMP_CREATE, 3, 64);
+    send(ECMP_CREATE, 8, 64);
+    send(ECMP_CREATE, 13, 128);
+    send(ECMP_CREATE, 13, 64);
     wait_idle();
     for (int round = 0; round < 60; round++) begin
       repeat (3) send(ECMP_DESTROY, $urandom % GROUPS);
@@ -345,6 +356,7 @@
     run_measured("ADD first member, 64 buckets", ECMP_ADD, 80, 0, member_nh(1));
     run_measured("ADD, 64 buckets", ECMP_ADD, 80, 0, member_nh(2));
     run_measured("REMOVE, 64 buckets", ECMP_REMOVE, 80, 0, member_nh(1));
+    run_measured("DESTROY, 64 buckets", ECMP_DESTROY, 80);
     run_measured("CREATE, 4,096 buckets", ECMP_CREATE, 81, 4096);
 
     // A first member and a last member write every bucket, the worst case
@@ -356,6 +368,7 @@
     run_measured("ADD, 4,096 buckets", ECMP_ADD, 81, 0, member_nh(30));
     run_measured("REMOVE, 4,096 buckets", ECMP_REMOVE, 81, 0, member_nh(21));
     run_measured("REPLACE, 4,096 buckets", ECMP_REPLACE, 81, 0, member_nh(22), member_nh(31));
+    run_measured("DESTROY, 4,096 buckets", ECMP_DESTROY, 81);
     idle_percent = 50;
   endtask
 

@@ -16,7 +16,7 @@
       frame_opened <= 1'b0;
     end else if (cmd_tvalid && cmd_tready) begin
       if (!maint_init_done) fail("command accepted before initialization finished");
-      if (outstanding() >= CMD_QUEUE_DEPTH + 1) begin
+      if (outstanding() >= CMD_QUEUE_DEPTH) begin
         fail($sformatf("command accepted with %0d commands unanswered", outstanding()));
       end
       // A frame of several beats may be answered before its last beat, so it
@@ -46,11 +46,13 @@
     logic [GROUP_W:0]                   groups;
   } status_t;
 
-  status_t         status_q [$];
-  logic            sts_waiting;
-  logic [31:0]     sts_held;
-  longint unsigned sts_offered;
-  int unsigned     rewrite_pulses;
+  status_t                            status_q [$];
+  logic                               sts_waiting;
+  logic [31:0]                        sts_held;
+  longint unsigned                    sts_offered;
+  logic [UNIT_COUNT_W+UNIT_SHIFT-1:0] sts_offer_free;
+  logic [GROUP_W:0]                   sts_offer_groups;
+  int unsigned                        rewrite_pulses;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -68,7 +70,12 @@
       if (sts_tvalid && (sts_tdata[31:19] != 0)) fail($sformatf("status reserved bits set: %h", sts_tdata));
       if (sts_waiting && !sts_tvalid) fail("sts_tvalid fell before the transfer");
       if (sts_waiting && sts_tvalid && (sts_tdata !== sts_held)) fail("sts_tdata changed before the transfer");
-      if (sts_tvalid && !sts_waiting) sts_offered = cycle;
+      // FREE_BUCKETS and GROUPS hold the command's effect once its status is offered
+      if (sts_tvalid && !sts_waiting) begin
+        sts_offered      = cycle;
+        sts_offer_free   = maint_regs_free_buckets;
+        sts_offer_groups = maint_regs_groups;
+      end
       sts_waiting <= sts_tvalid && !sts_tready;
       sts_held    <= sts_tdata;
       if (maint_regs_sts_valid !== (sts_tvalid && sts_tready)) begin
@@ -83,7 +90,7 @@
       if (sts_tvalid && sts_tready) begin
         if (maint_regs_sts_code !== ecmp_status_e'(sts_tdata[18:16])) fail("maint_regs_sts_code differs from the status");
         status_q.push_back('{data: sts_tdata, offered: sts_offered, transferred: cycle,
-                             free_buckets: maint_regs_free_buckets, groups: maint_regs_groups});
+                             free_buckets: sts_offer_free, groups: sts_offer_groups});
         statuses_seen++;
       end
     end
@@ -103,6 +110,9 @@
     end
     if (rst_n && maint_regs_busy && (quiet_cycles > 2)) begin
       fail("maint_regs_busy high with no command to execute");
+    end
+    if (rst_n && sts_tvalid && !maint_regs_busy) begin
+      fail("maint_regs_busy low while a status waits");
     end
   end
 
@@ -462,6 +472,7 @@
 
   function automatic longint unsigned command_bound(input int opcode, input int buckets);
     if (opcode == ECMP_CREATE) return share_n * (buckets + 2) + 400;
+    if (opcode == ECMP_DESTROY) return share_n * 2 + 400;
     return share_n * (3 * buckets + 2) + 400;
   endfunction
 
