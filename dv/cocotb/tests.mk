@@ -24,8 +24,11 @@ COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_i
 COVERAGE_SKIP_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
                       test_long_over_chunks
 
-# Runs that take longest, started first
-COCOTB_SLOW_lpm4 := test_sustained_churn test_pool_limit_full test_long_with_vrf_burst test_short_prefix_latency \
-                    test_pool_reserve_lf3 test_pool_fragment test_pool_near_limits test_churn \
-                    test_pool_reserve_lf1 test_long_over_chunks test_short_route_quota
-COCOTB_SLOW_rpf2 := test_sustained_churn test_long_with_vrf_burst test_long_over_chunks test_churn
+# Runs that take longest, started first, in the order of their last measured
+# times
+COCOTB_SLOW_lpm4 := test_sustained_churn test_pool_limit_full test_long_with_vrf_burst test_pool_reserve_lf3 \
+                    test_share_in_long_merge test_pool_fragment test_short_prefix_latency test_long_over_chunks \
+                    test_pool_near_limits test_pool_reserve_lf1 test_pc_early_step test_pool_long_delete test_churn \
+                    test_short_route_quota
+COCOTB_SLOW_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge test_long_over_chunks \
+                    test_churn
