@@ -359,7 +359,9 @@ def burst_section(lines, results, burst, failures):
         failures.append(f"the burst ran {count} commands against a bound of {bound}, not {burst} and {expected_bound}")
 
     refused = [status for status in results.burst_statuses if status[4] != 0]
-    short = {command: entry for command, entry in results.burst_retired.items() if length_class(entry[0]) == TARGET_CLASS}
+    short = {
+        command: entry for command, entry in results.burst_retired.items() if length_class(entry[0]) == TARGET_CLASS
+    }
     worst = max((took for _, _, took in short.values()), default=None)
     long_entry = results.burst_retired.get(0)
     if len(results.burst_statuses) != burst:
