@@ -19,6 +19,8 @@ SEEDS = {
     "fragment": 0x5EED0B05,
     "lower_maximum": 0x5EED0B06,
     "near_limits": 0x5EED0B07,
+    "reserve_c2": 0x5EED0B08,
+    "reserve_lf2": 0x5EED0B09,
 }
 
 LF1, C2, LF2, C3, LF3 = range(NUM_POOLS)
@@ -302,6 +304,32 @@ async def fill_lf3(env, spare=1, batch=48, vrf=0):
     return placed, state
 
 
+async def lending_deletes(env, what, pool, first_key, second_key):
+    """Two deletes from a quiescent point whose steps must borrow the reserve of
+    the pool; returns the pool registers before and after."""
+    before = await quiesce(env)
+    first = await env.send(delete(*first_key), expect=(CODE_OK,))
+    second = await env.send(delete(*second_key), expect=(CODE_OK,))
+    begin = env.cycle
+    lowest = await watch_free(env, pool)
+    after = await quiesce(env)
+    env.log.info(
+        "%s: deletes committed in %d and %d retired within %d cycles, %s free pages %d, "
+        "at least %d during the steps, %d after",
+        what, first.status_cycle, second.status_cycle, env.cycle - begin,
+        POOLS[pool], before.free[pool], lowest, after.free[pool],
+    )
+    if lowest >= before.free[pool]:
+        env.error(f"{what}: POOL_FREE[{pool}] never showed the reserve lent")
+    for index in range(NUM_POOLS):
+        if after.free[index] < before.free[index]:
+            env.error(
+                f"{what}: {POOLS[index]} free pages fell from "
+                f"{before.free[index]} to {after.free[index]} over two deletes"
+            )
+    return before, after
+
+
 async def reserve_deletes(dut, name, fill, rounds=2):
     env, generator = await start(dut, name)
     keys = {}
@@ -325,30 +353,10 @@ async def reserve_deletes(dut, name, fill, rounds=2):
     light_traffic(env, generator, list(routes)[:: 3])
     for round_index in range(rounds):
         for node, (_, pool) in NODES.items():
-            before = await quiesce(env)
+            # A top-class copy never fits in the VRF's own pages, so each step lends the reserve
             first_key = keys[(node, 0)][2 + 2 * round_index]
             second_key = keys[(node, 1)][3 + 2 * round_index]
-            first = await env.send(delete(*first_key), expect=(CODE_OK,))
-            second = await env.send(delete(*second_key), expect=(CODE_OK,))
-            begin = env.cycle
-            lowest = await watch_free(env, pool)
-            after = await quiesce(env)
-            env.log.info(
-                "%s round %d: deletes committed in %d and %d retired within %d cycles, %s free pages %d, "
-                "at least %d during the steps, %d after",
-                node, round_index, first.status_cycle, second.status_cycle, env.cycle - begin,
-                POOLS[pool], before.free[pool], lowest, after.free[pool],
-            )
-
-            # A top-class copy never fits in the VRF's own pages, so each step lends the reserve
-            if lowest >= before.free[pool]:
-                env.error(f"{node} round {round_index}: POOL_FREE[{pool}] never showed the reserve lent")
-            for index in range(NUM_POOLS):
-                if after.free[index] < before.free[index]:
-                    env.error(
-                        f"{node} round {round_index}: {POOLS[index]} free pages fell from "
-                        f"{before.free[index]} to {after.free[index]} over two deletes"
-                    )
+            await lending_deletes(env, f"{node} round {round_index}", pool, first_key, second_key)
     state = await quiesce(env)
     record, code = await predicted_add(env, *probe, 2501, state)
     env.log.info("after the deletes, an add into %s answered %s", POOLS[filled], record.status.name)
@@ -363,6 +371,129 @@ async def reserve_lf1(dut):
 
 async def reserve_lf3(dut):
     await reserve_deletes(dut, "reserve_lf3", fill_lf3)
+
+
+# -----------------------------------------------------------------------------
+# Copy-back of a chunk and of a level-2 leaf segment
+# -----------------------------------------------------------------------------
+
+
+def sparse_keys(node):
+    """Three /24s of one /16: a one-word sparse chunk over a two-word LF2 segment."""
+    return [(0, 24, 0x10000000 | node << 16 | (2 * index + 1) << 8) for index in range(3)]
+
+
+def spread_keys(make_keys, node):
+    """Keys of another node of the same shape in VRF 0, two /16s further on."""
+    return [(0, length, prefix + (2 * node << 16)) for _, length, prefix in make_keys(0)]
+
+
+def unit_routes(first, count, per_unit):
+    """VRF 0 /24s at odd positions, per_unit of them in each /16 from index first on.
+
+    Eight /16s share a level-1 group, so each add copies an LF1 segment of at
+    most four words.
+    """
+    routes = {}
+    for unit in range(first, first + count):
+        block = 0x2000 + unit // 8 * 64 + unit % 8
+        for index in range(per_unit):
+            routes[(0, 24, block << 16 | (2 * index + 1) << 8)] = 4000 + unit % 8000
+    return routes
+
+
+async def slack_words(env, pool):
+    """Words in VRF 0's pages that hold no block, while VRF 1 has none in the pool."""
+    owned = await usage_words(env, 0, pool)
+    live = await env.read(reg.pool_live(pool)) & 0x1FFFF
+    return owned - live
+
+
+async def pack_to_reserve(env, pool, big_unit):
+    """VRF 0 fills its pages in the pool with no word to spare until one page
+    beyond the reserve is free, then a VRF 1 /24 takes that page.
+
+    Units of big_unit routes in a /16 take big_unit words of the pool, single
+    /24s one word each (one sparse chunk, one LF2 word). Deletes of VRF 0 then
+    find no own block of any class, so every copy borrows the reserve.
+    """
+    page = PAGE_WORDS[pool]
+    unit = 0
+    placed = 0
+    while True:
+        state = await quiesce(env)
+        free = state.free[pool]
+        slack = await slack_words(env, pool)
+        if free <= 2 and slack == 0:
+            break
+        if free < 2:
+            raise TestFailure(f"{POOLS[pool]} fill went past the last page with {slack} words to spare")
+        if free > 3:
+            count = max(1, (free - 3) * page // big_unit)
+            count = min(count, 64 // big_unit or 1)
+            routes = unit_routes(unit, count, big_unit)
+        else:
+            count = slack if slack else 1
+            routes = unit_routes(unit, count, 1)
+        unit += count
+        records = await load(env, routes, window=2)
+        placed += len(records)
+    await env.send(add(1, 24, 0x30000100, 3999), expect=(CODE_OK,))
+    state = await quiesce(env)
+    env.log.info(
+        "%s fill: %d VRF 0 routes in %d /16s with no word of VRF 0 unused, then a VRF 1 /24, %d %s pages free",
+        POOLS[pool], placed, unit, state.free[pool], POOLS[pool],
+    )
+    return state
+
+
+async def reserve_return(dut, name, pool, nodes, big_unit, rounds=2):
+    env, generator = await start(dut, name)
+    keys = {node: [make_keys(index) for index in range(2)] for node, make_keys in nodes.items()}
+    every_key = [key for pair in keys.values() for group in pair for key in group]
+    routes = {key: 500 + index for index, key in enumerate(every_key)}
+    await load(env, routes)
+    state = await pack_to_reserve(env, pool, big_unit)
+    env.log.info("after the fill: %s", describe(state, 0))
+    if state.free[pool] != 1:
+        env.error(f"{POOLS[pool]} fill left {state.free[pool]} pages free, not only the reserve")
+    probe = (0, 24, 0x0A7F0100)
+    record, code = await predicted_add(env, *probe, 2500, state)
+    if code != CODE_FULL:
+        env.error(f"an add with {POOLS[pool]} at its reserve is predicted {code}, not full")
+
+    light_traffic(env, generator, list(routes), vrfs=(0,))
+    merges = await env.read(reg.MERGES)
+    deletes = 0
+    for round_index in range(rounds):
+        for node in nodes:
+            what = f"{node} round {round_index}"
+            before, after = await lending_deletes(env, what, pool, keys[node][0][round_index],
+                                                  keys[node][1][round_index])
+            deletes += 2
+            if after.free[pool] != before.free[pool]:
+                env.error(
+                    f"{what}: {POOLS[pool]} free pages went from {before.free[pool]} "
+                    f"to {after.free[pool]}, so the reserve is not home"
+                )
+
+    # Every delete retired, none twice
+    retired = (await env.read(reg.MERGES) - merges) & 0xFFFFFFFF
+    if retired != deletes:
+        env.error(f"MERGES rose by {retired} over {deletes} deletes")
+    await env.drain_lookups()
+    await check_pools(env)
+    env.check()
+
+
+async def reserve_c2(dut):
+    nodes = {"sparse chunk": sparse_keys, "dense chunk": lambda node: spread_keys(dense_keys, node)}
+    await reserve_return(dut, "reserve_c2", C2, nodes, big_unit=1)
+
+
+async def reserve_lf2(dut):
+    nodes = {"two-word LF2 segment": sparse_keys, "full LF2 segment": lambda node: spread_keys(lf2_keys, node)}
+    await reserve_return(dut, "reserve_lf2", LF2, nodes, big_unit=32)
 
 
 # -----------------------------------------------------------------------------

@@ -22,6 +22,16 @@ async def test_pool_reserve_lf3(dut):
     await pool.reserve_lf3(dut)
 
 
+@cocotb.test(timeout_time=4000, timeout_unit="us")
+async def test_pool_reserve_c2(dut):
+    await pool.reserve_c2(dut)
+
+
+@cocotb.test(timeout_time=6000, timeout_unit="us")
+async def test_pool_reserve_lf2(dut):
+    await pool.reserve_lf2(dut)
+
+
 @cocotb.test(timeout_time=3000, timeout_unit="us")
 async def test_pool_long_delete(dut):
     await pool.long_delete(dut)

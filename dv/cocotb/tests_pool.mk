@@ -1,7 +1,10 @@
 # =============================================================================
-# tests_pool.mk : page hold and merge reserve tests of lpm4
+# tests_pool.mk : page hold and merge reserve tests
 # =============================================================================
 
 COCOTB_MODULES_lpm4 += test_lpm4_pool
-COCOTB_TESTS_lpm4   += test_pool_quota_exact test_pool_reserve_lf1 test_pool_reserve_lf3 test_pool_long_delete \
+COCOTB_TESTS_lpm4   += test_pool_quota_exact test_pool_reserve_lf1 test_pool_reserve_lf3 test_pool_reserve_c2 \
+                       test_pool_reserve_lf2 test_pool_long_delete \
                        test_pool_fragment test_pool_lower_maximum test_pool_near_limits
+COCOTB_MODULES_rpf2 += test_rpf2_pool
+COCOTB_TESTS_rpf2   += test_pool_reserve_c2 test_pool_reserve_lf2
