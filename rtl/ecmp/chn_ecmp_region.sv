@@ -125,9 +125,9 @@ module chn_ecmp_region
   always_comb begin
     level    = '0;
     level[0] = ~word_q;
-    for (int unsigned size = 1; size < SIZE_CLASSES; size++) begin
-      for (int unsigned block = 0; block < (BLOCK_UNITS >> size); block++) begin
-        level[size][block] = level[size-1][2*block] && level[size-1][2*block+1];
+    for (int unsigned size_class = 1; size_class < SIZE_CLASSES; size_class++) begin
+      for (int unsigned region = 0; region < (BLOCK_UNITS >> size_class); region++) begin
+        level[size_class][region] = level[size_class-1][2*region] && level[size_class-1][2*region+1];
       end
     end
     whole = '0;
