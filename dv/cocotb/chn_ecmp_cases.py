@@ -535,6 +535,13 @@ async def every_group_live(dut, mixed_commands=200):
         env.error(f"a CREATE of 64 buckets took {took[-1]} cycles, over the bound of {create_bound(64)}")
     await env.check_occupancy()
     await send_all(env, [create(generator.randrange(1024), 64) for _ in range(4)], expect=(CODE_EXISTS,))
+
+    # A lone free unit goes before a free pair is split, so the pair still takes a 128-bucket group
+    await send_all(env, [destroy(0), destroy(1), destroy(5)], expect=OK_ONLY)
+    await send_all(env, [create(0, 64), create(1, 128), create(5, 64)], expect=(CODE_OK, CODE_OK, CODE_FULL))
+    if [env.model.current(group) is not None for group in (0, 1, 5)] != [True, True, False]:
+        env.error("the model placed the lone unit and the pair differently from the smallest-block rule")
+    await env.check_occupancy()
     sample = generator.sample(range(1024), 12)
     await send_all(env, [add(group, new_member(env, generator)) for group in sample], expect=OK_ONLY)
 
