@@ -645,7 +645,7 @@ measured with ``make formal`` on this machine.
      - an answer only to a request; every region handed out aligned to its
        size; no unit handed out while it is owned
      - 48 cycles from reset
-     - about 2.5 minutes
+     - about 3.5 minutes
 
 At its depth the command order proof reaches one DESTROY from its transfer to
 the release of its region. The group-absent write is granted 15 cycles after
@@ -656,9 +656,12 @@ ADD, REMOVE or REPLACE after its first count-pass reads. The
 allocator proof reaches two allocations with a release between them, because
 an allocation is answered 19 cycles after its request.
 
-Both proofs were also run on copies with a fault planted: with the drain cut
-to ECMP_LATENCY + 1 cycles the command order proof fails, and with the
-alignment shift dropped from the allocator's base the allocator proof fails.
+The command order proof was also run on a copy with the drain cut to
+ECMP_LATENCY + 1 cycles, and fails there. Two faults planted in copies of the
+allocator (the alignment shift dropped from the base, and a search that takes
+a block one size too small) had not failed by 33 cycles when their runs were
+stopped after six minutes, so the allocator proof has not been shown to catch
+a fault.
 
 The same properties run in simulation as concurrent assertions in the engine's
 unit testbench, observed at the unit's ports. A region made active by a group
