@@ -123,23 +123,10 @@
   // Lowest part of the smallest free block that holds the class. A free block
   // is an aligned run of free units whose buddy is not all free, and among
   // blocks of one size the lowest start wins.
-  function automatic bit run_free(input int start, input int units);
-    for (int u = start; u < start + units; u++) begin
-      if (ref_unit_used[u]) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
-  // The smallest free block that holds the region, lowest start first. A
-  // free block is an aligned free run whose buddy is not all free, and every
-  // free run of the largest size is one.
   function automatic int ref_find_region(input int size_class);
-    int units;
-    for (int level = size_class; level < SIZE_CLASSES; level++) begin
-      units = 1 << level;
-      for (int start = 0; start < UNITS; start += units) begin
-        if (run_free(start, units) &&
-            ((level == SIZE_CLASSES - 1) || !run_free(start ^ units, units))) begin
+    for (int size = 1 << size_class; size <= 64; size *= 2) begin
+      for (int start = 0; start < UNITS; start += size) begin
+        if (ref_units_free(start, size) && ((size == 64) || !ref_units_free(start ^ size, size))) begin
           return start;
         end
       end
