@@ -91,11 +91,12 @@ synth_reference = $(SYNTHESIS) ref --top $(1) -o $(2) --findings $(2).found \
 # run one at a time and stop at the first error (-j1 -S), whatever the calling
 # make was given, because its results are not declared for parallel runs.
 # $(1) flow variables, $(2) flow target
-# The router keeps the ports of the modules that synthesis kept, and each of
-# their places, so that the routed netlist can be cut along them
-# (PNR_KEEP_MODULES).
+# The router keeps the ports of the modules that synthesis kept, and one
+# form of each, so that the routed netlist can be cut along them
+# (tools/layout_modules.tcl before the floorplan).
 layout_flow = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
-              OPENROAD_EXE=$(shell command -v $(ROUTER)) PNR_KEEP_MODULES=1 $(1) $(2)
+              OPENROAD_EXE=$(shell command -v $(ROUTER)) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/layout_modules.tcl \
+              $(1) $(2)
 
 # -----------------------------------------------------------------------------
 # Equivalence
