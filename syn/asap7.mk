@@ -35,10 +35,11 @@ export PLACE_DENSITY     = 0.55
 # Timing repair
 # -----------------------------------------------------------------------------
 
-# Detailed routing left 81 endpoints up to 21 ps short of hold at BC when hold
-# was repaired to zero after global routing, so repair keeps a margin.
+# Hold is repaired with a margin, because detailed routing took up to 54 ps
+# of hold slack from the paths to the outputs at BC that were repaired to 30
+# ps after global routing (and up to 21 ps from inner paths).
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN  = 30
+export HOLD_SLACK_MARGIN  = 80
 
 # Pin swapping rebuilds cones of logic that the equivalence check of the
 # routed netlist then has to find again, so it is left out.
