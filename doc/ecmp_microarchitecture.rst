@@ -624,7 +624,7 @@ allocation at a time, and a release only of an aligned region, never during an
 allocation, and of the watched unit only while it is owned.
 
 The proofs, their properties and depths are listed below. The run times were
-measured with ``make formal`` on this machine.
+measured with ``make formal`` on this machine, which other jobs shared.
 
 .. list-table::
    :header-rows: 1
@@ -640,12 +640,12 @@ measured with ``make formal`` on this machine.
        status unchanged until it transfers; no status without an unanswered
        command
      - 35 cycles after initialization
-     - about 5 minutes
+     - 4 to 5 minutes
    * - Allocator
      - an answer only to a request; every region handed out aligned to its
        size; no unit handed out while it is owned
      - 48 cycles from reset
-     - about 3.5 minutes
+     - 3.5 to 4 minutes
 
 At its depth the command order proof reaches one DESTROY from its transfer to
 the release of its region. The group-absent write is granted 15 cycles after
