@@ -640,7 +640,7 @@ measured with ``make formal`` on this machine, which other jobs shared.
        status unchanged until it transfers; no status without an unanswered
        command
      - 35 cycles after initialization
-     - 4 to 5 minutes
+     - 4.5 to 5.5 minutes
    * - Allocator
      - an answer only to a request; every region handed out aligned to its
        size; no unit handed out while it is owned
