@@ -18,9 +18,14 @@ COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_defaul
 # Long runs left out of the coverage runs, which repeat the suite on another
 # simulator. They still run in the test target. Shorter tests reach the same
 # lines: test_long_over_chunks (lpm4) and the protocol cases for group steps,
-# test_pool_reserve_lf1 for the reserve, test_churn for churn.
+# test_pool_reserve_lf1 for the reserve, the rpf2 test_churn for churn. For the
+# lpm4 runs from test_short_prefix_latency on this was measured: on the RTL at
+# the landing of the ECMP resolver, the other lpm4 runs reached every line and
+# branch that they reached.
 COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
-                      test_pool_fragment test_pool_reserve_lf3
+                      test_pool_fragment test_pool_reserve_lf3 test_short_prefix_latency test_pool_near_limits \
+                      test_pool_long_delete test_mc_withdraw test_short_route_quota test_churn test_mc_reuse \
+                      test_delete_shadow test_update_latency
 COVERAGE_SKIP_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
                       test_long_over_chunks
 
