@@ -227,9 +227,13 @@ that is absent, or disabled in VRF_ENABLE in its accept cycle, is a miss.
 ---------------
 
 Each port's queue head competes in a deficit-weighted round robin with the
-weights in PORT_WEIGHT. The arbiter grants at most one lookup per port per
-visit, so ports of equal weight are interleaved whatever the weight value, and
-saturated ports share the lookup slots in proportion to their weights. A
+weights in PORT_WEIGHT, counted in requests. Arbitration runs in rounds. A
+round is a series of passes numbered from 1 to the largest weight among the
+eligible ports, and a port of weight w takes part in passes 1 to w. A pass
+grants every port that takes part at most once, in port order starting after
+the port granted last. A saturated port of weight w therefore gets w grants
+in a round, ports of equal weight are interleaved whatever the weight value,
+and saturated ports share the lookup slots in proportion to their weights. A
 request is eligible only if its port has a credit.
 
 The merge engine earns one pipeline slot every N cycles while it has work,
