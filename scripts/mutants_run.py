@@ -83,8 +83,11 @@ def run_unit_bench(tree, bench, timeout):
     code, _ = make(tree, f"build/test/unit/{bench}.log", timeout=timeout)
     if code is None:
         return "timeout", ""
-    text = log.read_text(errors="replace") if log.is_file() else ""
-    exit_code = (log.with_suffix(".rc")).read_text().strip() if log.with_suffix(".rc").is_file() else "?"
+    # A bench that left no log or exit code never ran, which is no kill
+    if not log.is_file() or not log.with_suffix(".rc").is_file():
+        return "no-result", ""
+    text = log.read_text(errors="replace")
+    exit_code = log.with_suffix(".rc").read_text().strip()
     summaries = SUMMARY_LINE.findall(text)
     if exit_code == "0" and summaries and int(summaries[-1][1]) == 0:
         return "survived", text
