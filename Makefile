@@ -185,7 +185,7 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 # first. Each test has the wall clock of a suite run.
 mutants:
 	@test -f $(MUTANT_TABLE) || { echo "mutants: no table at $(MUTANT_TABLE)"; exit 1; }
-	+@$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
+	@$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
 	  --known $(KNOWN_ISSUES) --jobs $(NPROC) --timeout $(or $(COCOTB_TIMEOUT),900)
 
 # -----------------------------------------------------------------------------
