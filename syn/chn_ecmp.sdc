@@ -12,7 +12,7 @@ set clock_period      1667
 set setup_uncertainty 50
 set hold_uncertainty  10
 set clock_transition  20
-set clock_insertion   550
+set clock_insertion   520
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
@@ -28,9 +28,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # It is set as source latency, which stays after the tree is built. This
 # takes away the setup credit that the late capture clock would otherwise
 # give the inputs, and lets the minimum input delay meet the late capture
-# clock at hold. The insertion delay is the slow corner's of the reduced
-# lpm4 (529 to 566 ps to the flops, make pnr), which stands until make pnr
-# has measured this block's own tree.
+# clock at hold. The insertion delay is the slow corner's, as make pnr
+# measured it on this block (508 to 531 ps to the flops).
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source $clock_insertion [get_clocks clk_port]
 
