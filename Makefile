@@ -114,17 +114,25 @@ COCOTB_ABSENT := --absent "cocotb=tools/cocotb.mk is missing, so the top-level s
 endif
 COCOTB_RESULTS ?=
 
+# The reference models' own checks, judged with the other results
+MODEL_RESULTS := $(BUILD)/test/model/results.xml
+
 test:
 	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test
 	@$(MAKE) --no-print-directory -k test-run || true
 	@$(PYTHON) scripts/check_results.py --known $(KNOWN_ISSUES) \
 	  $(foreach log,$(UNIT_LOGS),--unit $(log)) \
-	  $(foreach results,$(COCOTB_RESULTS),--junit $(results)) $(COCOTB_ABSENT) \
+	  $(foreach results,$(COCOTB_RESULTS) $(MODEL_RESULTS),--junit $(results)) $(COCOTB_ABSENT) \
 	  | tee $(BUILD)/test/summary.txt
 
 .PHONY: test-run
-test-run: $(UNIT_LOGS) $(COCOTB_RESULTS)
+test-run: $(UNIT_LOGS) $(COCOTB_RESULTS) $(MODEL_RESULTS)
+
+$(MODEL_RESULTS): FORCE
+	@mkdir -p $(@D)
+	@echo "test: reference models"
+	@$(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$@ dv/model > $(@D)/pytest.log 2>&1 || true
 
 $(BUILD)/test/unit/%.log: FORCE
 	@mkdir -p $(@D)
