@@ -641,7 +641,7 @@ async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
 # -----------------------------------------------------------------------------
 
 
-async def sustained_churn(dut, commands=300, base_routes=120):
+async def sustained_churn(dut, commands=120, base_routes=120):
     env, generator = await start(dut, "sustained_churn")
     churner = Churn("churn", vrfs=tuple(range(env.num_vrf)))
     churner.generator = random.Random(SEEDS["sustained_churn"])

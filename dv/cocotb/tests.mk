@@ -21,19 +21,23 @@ COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_defaul
 # test_pool_reserve_lf1 for the reserve, the rpf2 test_churn for churn. For the
 # lpm4 runs from test_short_prefix_latency on this was measured: on the RTL at
 # the landing of the ECMP resolver, the other lpm4 runs reached every line and
-# branch that they reached.
+# branch that they reached. The C2 and LF2 reserve runs spend most of their
+# cycles filling the pools, and were left out for their time without such a
+# measurement, so the copy-back lines they reach may count as missed.
 COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
                       test_pool_fragment test_pool_reserve_lf3 test_short_prefix_latency test_pool_near_limits \
                       test_pool_long_delete test_mc_withdraw test_short_route_quota test_churn test_mc_reuse \
-                      test_delete_shadow test_update_latency
+                      test_delete_shadow test_update_latency test_pool_reserve_c2 test_pool_reserve_lf2
 COVERAGE_SKIP_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge \
-                      test_long_over_chunks
+                      test_long_over_chunks test_pool_reserve_c2 test_pool_reserve_lf2
 
 # Runs that take longest, started first, in the order of their last measured
 # times
-COCOTB_SLOW_lpm4 := test_sustained_churn test_pool_limit_full test_long_with_vrf_burst test_pool_reserve_lf3 \
+COCOTB_SLOW_lpm4 := test_pool_reserve_lf2 test_sustained_churn test_pool_limit_full test_pool_reserve_c2 \
+                    test_long_with_vrf_burst test_pool_reserve_lf3 \
                     test_share_in_long_merge test_pool_fragment test_short_prefix_latency test_long_over_chunks \
                     test_pool_near_limits test_pool_reserve_lf1 test_pc_early_step test_pool_long_delete test_churn \
                     test_short_route_quota
-COCOTB_SLOW_rpf2 := test_sustained_churn test_long_with_vrf_burst test_share_in_long_merge test_long_over_chunks \
+COCOTB_SLOW_rpf2 := test_pool_reserve_lf2 test_sustained_churn test_pool_reserve_c2 test_long_with_vrf_burst \
+                    test_share_in_long_merge test_long_over_chunks \
                     test_churn
