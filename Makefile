@@ -196,6 +196,17 @@ mutants:
 	@$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
 	  --known $(KNOWN_ISSUES) --jobs $(NPROC) --timeout $(or $(COCOTB_TIMEOUT),900)
 
+# The equivalence jobs of the rows proved equivalent, each on every core. The
+# rows whose test column names a test after "equiv:" take too long to prove in
+# every CI run. There the mutants target checks that the named test still lets
+# them live, and this target proves them again.
+MUTANT_PROOFS = $(shell awk -F'\t' '$$6 ~ /^equiv/ {print $$1}' $(MUTANT_TABLE))
+
+.PHONY: mutants-proofs
+mutants-proofs:
+	@$(PYTHON) scripts/mutants_run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants-proofs \
+	  --known $(KNOWN_ISSUES) --proofs --ids $(MUTANT_PROOFS)
+
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------

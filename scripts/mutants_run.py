@@ -18,6 +18,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "test"]
 COPIED = ["Makefile", "rtl", "dv", "tools", "scripts", "tests", "formal", "model"]
 SUMMARY_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 MAX_WAIVED = 2
+# Test column of a row proved equivalent by its job, followed by the test it survives
+PROVED = "equiv:"
 
 
 def read_table(path):
@@ -182,11 +184,21 @@ def run_proof(tree, row, timeout, jobs):
 
 
 def run_test(tree, row, test, timeout, proofs):
-    if test.startswith("unit.") and not proofs:
-        return run_unit_bench(tree, test.split(".", 1)[1], timeout)
     # A row of the table proves in its own job slot, the proof option on every core
     if test == "equiv" or proofs:
         return run_proof(tree, row, timeout, (os.cpu_count() or 1) if proofs else 1)
+    # A row whose proof takes too long for every run names the test it survives.
+    # Its proof runs with the proof option, and here the test must still let it
+    # live, else the proof no longer holds for the RTL.
+    if test.startswith(PROVED):
+        status, output = run_test(tree, row, test[len(PROVED) :], timeout, proofs)
+        if status == "survived":
+            return "equivalent", output + "\nproved by its job with the proof option, survives its test"
+        if status == "killed":
+            return "proof-stale", output + "\nits test catches it, so the recorded proof no longer holds"
+        return status, output
+    if test.startswith("unit."):
+        return run_unit_bench(tree, test.split(".", 1)[1], timeout)
     return run_top_test(tree, test, timeout)
 
 
@@ -242,7 +254,7 @@ class Slots:
 
 def cost(row):
     # Longest first: whole suites, then single top-level tests, then the merge bench
-    test = row["test"]
+    test = row["test"].removeprefix(PROVED)
     if test == "top" or test == "equiv" or "." not in test:
         return 0
     if not test.startswith("unit."):
