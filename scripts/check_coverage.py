@@ -20,7 +20,7 @@ def main():
     text = args.summary.read_text() if args.summary.is_file() else ""
     failed = 0
     for kind in KINDS:
-        match = re.search(rf"^\s*{kind}\s*:\s*([\d.]+)% \((\d+)/(\d+)\)", text, re.MULTILINE)
+        match = re.search(rf"^\s*{kind}\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)", text, re.MULTILINE)
         if not match:
             print(f"FAIL {kind}: no figure in {args.summary}")
             failed += 1
