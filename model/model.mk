@@ -1,5 +1,5 @@
 # =============================================================================
-# model.mk : model checking of the update protocol and the pipeline
+# model.mk : model checking of the update protocol and the pipelines
 # =============================================================================
 
 MODEL_SRC    := model
@@ -14,7 +14,8 @@ MODEL_LIMIT  := 300
 # -----------------------------------------------------------------------------
 
 MODEL_RUNS := protocol_default protocol_levels protocol_chunks protocol_ahead protocol_passed \
-              protocol_two_long pipeline pipeline_reuse
+              protocol_two_long pipeline pipeline_reuse \
+              lpm6_branch lpm6_parent lpm6_above lpm6_sibling
 
 # Protocol runs pick three keys of the catalogue in update_protocol.m. The step
 # runs take offers and write the delta buffer at once, which the commit runs check.
@@ -43,13 +44,24 @@ model_pipeline_SET          :=
 model_pipeline_reuse_SRC    := pipeline
 model_pipeline_reuse_SET    := RECLAIM_DELAY=1 CHECK_FREE=false
 
+# IPv6 commit shapes, three keys of the catalogue in lpm6_shapes.m a run
+model_lpm6_branch_SRC       := lpm6_shapes
+model_lpm6_branch_SET       := KEY_A=0 KEY_B=1 KEY_C=2
+model_lpm6_parent_SRC       := lpm6_shapes
+model_lpm6_parent_SET       := KEY_A=1 KEY_B=3 KEY_C=0
+model_lpm6_above_SRC        := lpm6_shapes
+model_lpm6_above_SET        := KEY_A=1 KEY_B=4 KEY_C=2
+model_lpm6_sibling_SRC      := lpm6_shapes
+model_lpm6_sibling_SET      := KEY_A=1 KEY_B=5 KEY_C=4
+
 # -----------------------------------------------------------------------------
 # Runs with one rule removed, each must report its counterexample
 # -----------------------------------------------------------------------------
 
 MODEL_FAULTS := no_lock no_withdraw early_search frozen_fb no_default_fb \
                 split_step stale_group second_long early_step open_round no_retire_round \
-                early_commit early_free early_retire short_reclaim
+                early_commit early_free early_retire short_reclaim \
+                lpm6_late_cover lpm6_early_commit lpm6_early_retire lpm6_short_reclaim
 
 model_no_lock_SRC          := update_protocol
 model_no_lock_SET          := $(PROTOCOL_DEFAULT) LOCK_TARGET=false
@@ -96,6 +108,18 @@ model_early_retire_EXPECT  := trie result differs from the route committed at ac
 model_short_reclaim_SRC    := pipeline
 model_short_reclaim_SET    := RECLAIM_DELAY=1
 model_short_reclaim_EXPECT := leaf block freed while a lookup still reads it
+model_lpm6_late_cover_SRC        := lpm6_shapes
+model_lpm6_late_cover_SET        := KEY_A=0 KEY_B=1 KEY_C=2 COVER_ON_COMMIT=false
+model_lpm6_late_cover_EXPECT     := lookup equals longest committed match
+model_lpm6_early_commit_SRC      := lpm6_shapes
+model_lpm6_early_commit_SET      := KEY_A=0 KEY_B=1 KEY_C=2 BUILD_BEFORE_COMMIT=false
+model_lpm6_early_commit_EXPECT   := lookup reads a free block
+model_lpm6_early_retire_SRC      := lpm6_shapes
+model_lpm6_early_retire_SET      := KEY_A=0 KEY_B=1 KEY_C=2 COVERS_BEFORE_RETIRE=false
+model_lpm6_early_retire_EXPECT   := lookup equals longest committed match
+model_lpm6_short_reclaim_SRC     := lpm6_shapes
+model_lpm6_short_reclaim_SET     := KEY_A=0 KEY_B=1 KEY_C=2 RECLAIM_DELAY=0
+model_lpm6_short_reclaim_EXPECT  := block freed while a lookup can reach it
 
 # -----------------------------------------------------------------------------
 # Generate, compile and run
