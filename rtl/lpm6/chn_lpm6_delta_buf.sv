@@ -1,0 +1,539 @@
+// =============================================================================
+// chn_lpm6_delta_buf.sv : committed IPv6 route changes awaiting merge
+// =============================================================================
+
+module chn_lpm6_delta_buf
+  import chn_pkg::*;
+  import chn_delta_pkg::*;
+  import chn_lpm6_pkg::*;
+  import chn_lpm6_delta_pkg::*;
+#(
+    parameter int unsigned NUM_VRF = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup
+    input  l6_slot_t      slot_s1,
+    output l6_delta_hit_t delta_hit,
+
+    // Commit decisions
+    input logic upd_delta_dec_valid,
+    // The sequence number stays with the update processor
+    /* verilator lint_off UNUSEDSIGNAL */
+    input l6_cmd_t upd_delta_dec_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic delta_upd_dec_done,
+    output logic delta_upd_dec_ok,
+    output logic delta_upd_dec_charge,
+    input logic upd_delta_commit,
+    input logic upd_delta_commit_charged,
+    input logic upd_delta_cancel,
+
+    // Merge hand-off
+    output logic                              delta_merge_valid,
+    output logic            [DELTA_IDX_W-1:0] delta_merge_idx,
+    output l6_delta_route_t                   delta_merge_route,
+    output logic                              delta_merge_charged,
+    input  logic                              merge_delta_take,
+    input  logic                              merge_delta_retire,
+    input  logic            [DELTA_IDX_W-1:0] merge_delta_retire_idx,
+    input  logic                              merge_delta_round_start,
+    input  logic                              merge_delta_long_held,
+    output logic                              delta_merge_round_done,
+
+    output logic [DELTA_IDX_W:0] delta_regs_occupancy
+);
+
+  localparam int unsigned ENTRIES = DELTA_ENTRIES;
+  localparam int unsigned RESERVED_TOTAL = DELTA_RESERVED * NUM_VRF;
+  localparam int unsigned SHARED_ENTRIES = ENTRIES - RESERVED_TOTAL;
+  localparam int unsigned DEC_STAGES = DECIDE_LATENCY - 1;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  entry_state_e    [ENTRIES-1:0] entry_state_q;
+  logic            [ENTRIES-1:0] entry_charged_q;
+  logic            [ENTRIES-1:0] entry_twin_q;
+  l6_delta_route_t [ENTRIES-1:0] entry_route_q;
+
+  logic            [ENTRIES-1:0] entry_free;
+  logic            [ENTRIES-1:0] entry_pending;
+  logic            [ENTRIES-1:0] entry_frozen;
+  logic            [ENTRIES-1:0] entry_shadowed;
+  logic            [ENTRIES-1:0] entry_visible;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_free[entry]     = (entry_state_q[entry] == ENTRY_FREE);
+      entry_pending[entry]  = (entry_state_q[entry] == ENTRY_PENDING);
+      entry_frozen[entry]   = (entry_state_q[entry] == ENTRY_FROZEN);
+      entry_shadowed[entry] = (entry_state_q[entry] == ENTRY_SHADOWED);
+    end
+    entry_visible = entry_pending | entry_frozen;
+  end
+
+  // ===========================================================================
+  // Lookup match
+  // ===========================================================================
+
+  l6_delta_hit_t delta_hit_s6;
+
+  chn_lpm6_delta_match u_match (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_s1      (slot_s1),
+      .entry_visible(entry_visible),
+      .entry_route  (entry_route_q),
+      .delta_hit_s6 (delta_hit_s6)
+  );
+
+  // Resolve delay
+  chn_delay #(
+      .WIDTH   ($bits(l6_delta_hit_t)),
+      .CYCLES  (L6_CYC_RESOLVE - L6_CYC_ISSUE - L6_MATCH_CYCLES),
+      .RESET_EN(1'b1)
+  ) u_hit_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (delta_hit_s6),
+      .out_data(delta_hit)
+  );
+
+  // ===========================================================================
+  // Decision pipeline
+  // ===========================================================================
+
+  logic                             dec_open_q;
+  logic            [DEC_STAGES-1:0] dec_stage_q;
+  l6_delta_route_t                  dec_cmd_q;
+  logic            [   ENTRIES-1:0] dec_key_eq_q;
+  logic            [   COUNT_W-1:0] dec_avail_q;
+  logic                             dec_final;
+
+  assign dec_final = dec_stage_q[DEC_STAGES-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_stage_q <= '0;
+    end else begin
+      dec_stage_q <= {dec_stage_q[DEC_STAGES-2:0], upd_delta_dec_valid && !dec_open_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_delta_dec_valid && !dec_open_q) begin
+      dec_cmd_q.del      <= upd_delta_dec_cmd.del;
+      dec_cmd_q.vrf      <= upd_delta_dec_cmd.vrf;
+      dec_cmd_q.prefix   <= upd_delta_dec_cmd.prefix;
+      dec_cmd_q.len      <= upd_delta_dec_cmd.len;
+      dec_cmd_q.nh       <= upd_delta_dec_cmd.nh;
+      dec_cmd_q.fallback <= upd_delta_dec_cmd.fallback;
+    end
+  end
+
+  // Same key anywhere in the buffer, held until the write
+  always_ff @(posedge clk) begin
+    if (dec_stage_q[0]) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        dec_key_eq_q[entry] <= (entry_pending[entry] || entry_frozen[entry] || entry_shadowed[entry]) &&
+            (entry_route_q[entry].vrf == dec_cmd_q.vrf) && (entry_route_q[entry].prefix == dec_cmd_q.prefix) &&
+            (entry_route_q[entry].len == dec_cmd_q.len);
+      end
+    end
+  end
+
+  // Pending twin and free entry search
+  logic                   hit_any_s4;
+  logic [DELTA_IDX_W-1:0] hit_idx_s4;
+  logic                   free_any_s4;
+  logic [DELTA_IDX_W-1:0] free_idx_s4;
+
+  chn_delta_find #(
+      .WIDTH(ENTRIES)
+  ) u_find_hit (
+      .clk         (clk),
+      .find_bits   (dec_key_eq_q & entry_pending),
+      .found_any_s2(hit_any_s4),
+      .found_idx_s2(hit_idx_s4)
+  );
+
+  chn_delta_find #(
+      .WIDTH(ENTRIES)
+  ) u_find_free (
+      .clk         (clk),
+      .find_bits   (entry_free),
+      .found_any_s2(free_any_s4),
+      .found_idx_s2(free_idx_s4)
+  );
+
+  // ===========================================================================
+  // Reservation counters
+  // ===========================================================================
+
+  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_used_q;
+  logic [COUNT_W-1:0]              shared_used_q;
+  logic [COUNT_W-1:0]              total_used_q;
+  logic [COUNT_W-1:0]              cmd_vrf_used;
+  logic [COUNT_W-1:0]              reserved_free;
+  logic [COUNT_W-1:0]              shared_free;
+
+  always_comb begin
+    cmd_vrf_used = '0;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      if (dec_cmd_q.vrf == VRF_W'(vrf)) begin
+        cmd_vrf_used = vrf_used_q[vrf];
+      end
+    end
+    reserved_free = (cmd_vrf_used < COUNT_W'(DELTA_RESERVED)) ? COUNT_W'(DELTA_RESERVED) - cmd_vrf_used : '0;
+    shared_free   = COUNT_W'(SHARED_ENTRIES) - shared_used_q;
+  end
+
+  // Free entries are sampled in the same cycle as the free search input
+  always_ff @(posedge clk) begin
+    if (dec_stage_q[1]) begin
+      dec_avail_q <= reserved_free + shared_free;
+    end
+  end
+
+  // ===========================================================================
+  // Decision result
+  // ===========================================================================
+
+  logic                   offer_take;
+  logic [    ENTRIES-1:0] take_onehot;
+  logic                   target_pending;
+  logic [    COUNT_W-1:0] new_needed;
+  logic                   new_ok;
+  logic                   dec_ok;
+  logic                   dec_charge;
+  logic                   alloc_now;
+  logic                   lock_valid_q;
+  logic                   lock_new_q;
+  logic [DELTA_IDX_W-1:0] lock_idx_q;
+
+  assign offer_take = merge_delta_take && delta_merge_valid;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      take_onehot[entry] = offer_take && (delta_merge_idx == DELTA_IDX_W'(entry));
+    end
+  end
+
+  // The pending twin is checked again on the current state. A take in this cycle freezes it, so the
+  // command then needs a new entry.
+  assign target_pending = hit_any_s4 && |(dec_key_eq_q & entry_pending & ~take_onehot);
+  assign new_needed     = dec_cmd_q.del ? COUNT_W'(1) : COUNT_W'(2);
+  assign new_ok         = free_any_s4 && (dec_avail_q >= new_needed);
+  assign dec_ok         = target_pending || new_ok;
+  assign dec_charge     = !dec_cmd_q.del && !(target_pending && entry_charged_q[hit_idx_s4]);
+  assign alloc_now      = dec_final && !target_pending && new_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_upd_dec_done   <= 1'b0;
+      delta_upd_dec_ok     <= 1'b0;
+      delta_upd_dec_charge <= 1'b0;
+    end else begin
+      delta_upd_dec_done   <= dec_final;
+      delta_upd_dec_ok     <= dec_final && dec_ok;
+      delta_upd_dec_charge <= dec_final && dec_ok && dec_charge;
+    end
+  end
+
+  // ===========================================================================
+  // Lock and decision state
+  // ===========================================================================
+
+  logic commit_now;
+  logic cancel_now;
+
+  assign commit_now = upd_delta_commit && lock_valid_q;
+  assign cancel_now = upd_delta_cancel && lock_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_open_q   <= 1'b0;
+      lock_valid_q <= 1'b0;
+      lock_new_q   <= 1'b0;
+      lock_idx_q   <= '0;
+    end else begin
+      if (upd_delta_dec_valid && !dec_open_q) begin
+        dec_open_q <= 1'b1;
+      end else if ((dec_final && !dec_ok) || commit_now || cancel_now) begin
+        dec_open_q <= 1'b0;
+      end
+
+      if (dec_final && dec_ok) begin
+        lock_valid_q <= 1'b1;
+        lock_new_q   <= !target_pending;
+        lock_idx_q   <= target_pending ? hit_idx_s4 : free_idx_s4;
+      end else if (commit_now || cancel_now) begin
+        lock_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Retirement
+  // ===========================================================================
+
+  // A retirement takes effect one cycle after the request. The entry's key and VRF are read
+  // here, so the counter update does not sit behind a 256-way read of the request index.
+  logic                            retire_q;
+  logic          [DELTA_IDX_W-1:0] retire_idx_q;
+  l6_delta_key_t                   retire_key_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_q <= 1'b0;
+    end else begin
+      retire_q <= merge_delta_retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_delta_retire) begin
+      retire_idx_q        <= merge_delta_retire_idx;
+      retire_key_q.vrf    <= entry_route_q[merge_delta_retire_idx].vrf;
+      retire_key_q.prefix <= entry_route_q[merge_delta_retire_idx].prefix;
+      retire_key_q.len    <= entry_route_q[merge_delta_retire_idx].len;
+    end
+  end
+
+  // ===========================================================================
+  // Write cycle effects
+  // ===========================================================================
+
+  logic      [L6_ADDR_W-1:0] dec_mask_q;
+  logic      [  ENTRIES-1:0] rewrite_hit;
+  logic      [  ENTRIES-1:0] retire_onehot;
+  logic      [  ENTRIES-1:0] target_onehot;
+  l6_route_t                 new_fallback;
+  logic                      new_twin;
+
+  always_ff @(posedge clk) begin
+    if (dec_stage_q[0]) begin
+      dec_mask_q <= l6_len_mask(dec_cmd_q.len);
+    end
+  end
+
+  assign new_fallback = dec_cmd_q.del ? dec_cmd_q.fallback : '{valid: 1'b1, len: dec_cmd_q.len, nh: dec_cmd_q.nh};
+
+  // Tombstones that the command covers, with the fallback rule of the command kind
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      logic covered;
+      logic replace;
+      covered  = (entry_pending[entry] || entry_frozen[entry]) && entry_route_q[entry].del &&
+          (entry_route_q[entry].vrf == dec_cmd_q.vrf) && (dec_cmd_q.len < entry_route_q[entry].len) &&
+          (((entry_route_q[entry].prefix ^ dec_cmd_q.prefix) & dec_mask_q) == '0);
+      if (dec_cmd_q.del) begin
+        replace = entry_route_q[entry].fallback.valid && (entry_route_q[entry].fallback.len == dec_cmd_q.len);
+      end else begin
+        replace = !entry_route_q[entry].fallback.valid || (dec_cmd_q.len >= entry_route_q[entry].fallback.len);
+      end
+      rewrite_hit[entry]   = commit_now && covered && replace;
+      retire_onehot[entry] = retire_q && (retire_idx_q == DELTA_IDX_W'(entry));
+      target_onehot[entry] = lock_idx_q == DELTA_IDX_W'(entry);
+    end
+  end
+
+  // A twin freed at the write edge is not counted, because that edge clears keys of the old contents only
+  assign new_twin = |(dec_key_eq_q & (entry_frozen | entry_shadowed) & ~retire_onehot & ~target_onehot);
+
+  // ===========================================================================
+  // Entry update
+  // ===========================================================================
+
+  logic                   alloc_q;
+  logic [DELTA_IDX_W-1:0] alloc_idx_q;
+  logic [    ENTRIES-1:0] alloc_onehot;
+
+  // The entry set aside is marked one cycle after the decision, which keeps the take check off the
+  // state and counter update. Nothing reads it before the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= alloc_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_now) begin
+      alloc_idx_q <= free_idx_s4;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      alloc_onehot[entry] = alloc_q && (alloc_idx_q == DELTA_IDX_W'(entry));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        entry_state_q[entry] <= ENTRY_FREE;
+      end
+      entry_charged_q <= '0;
+      entry_twin_q    <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (retire_onehot[entry]) begin
+          entry_state_q[entry] <= ENTRY_FREE;
+        end else if (alloc_onehot[entry]) begin
+          entry_state_q[entry] <= ENTRY_RESERVED;
+        end else if (lock_new_q && target_onehot[entry] && cancel_now) begin
+          entry_state_q[entry] <= ENTRY_FREE;
+        end else if (lock_new_q && target_onehot[entry] && commit_now) begin
+          entry_state_q[entry] <= ENTRY_PENDING;
+        end else if (take_onehot[entry]) begin
+          entry_state_q[entry] <= ENTRY_FROZEN;
+        end else if (commit_now && dec_key_eq_q[entry] && entry_frozen[entry] && !target_onehot[entry]) begin
+          entry_state_q[entry] <= ENTRY_SHADOWED;
+        end
+
+        if (alloc_onehot[entry]) begin
+          entry_charged_q[entry] <= 1'b0;
+        end else if (commit_now && target_onehot[entry]) begin
+          entry_charged_q[entry] <= entry_charged_q[entry] || upd_delta_commit_charged;
+        end
+
+        if (alloc_onehot[entry]) begin
+          entry_twin_q[entry] <= 1'b0;
+        end else if (commit_now && lock_new_q && target_onehot[entry]) begin
+          entry_twin_q[entry] <= new_twin;
+        end else if (retire_q && (entry_route_q[entry].vrf == retire_key_q.vrf) &&
+                     (entry_route_q[entry].prefix == retire_key_q.prefix) &&
+                     (entry_route_q[entry].len == retire_key_q.len)) begin
+          entry_twin_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (commit_now && target_onehot[entry]) begin
+        entry_route_q[entry] <= dec_cmd_q;
+      end else if (rewrite_hit[entry]) begin
+        entry_route_q[entry].fallback <= new_fallback;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Counter update
+  // ===========================================================================
+
+  logic                            free_cancel;
+  logic [  VRF_W-1:0]              retire_vrf;
+  logic                            retire_same_vrf;
+  logic [MAX_VRF-1:0]              vrf_at_reserve;
+  logic [MAX_VRF-1:0]              vrf_over_one;
+  logic [MAX_VRF-1:0]              vrf_over_two;
+  logic                            shared_take;
+  logic                            shared_back_cancel;
+  logic                            shared_back_retire;
+  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_used_next;
+  logic [COUNT_W-1:0]              shared_used_next;
+  logic [COUNT_W-1:0]              total_used_next;
+
+  assign free_cancel     = cancel_now && lock_new_q;
+  assign retire_vrf      = retire_key_q.vrf;
+  assign retire_same_vrf = (retire_vrf == dec_cmd_q.vrf);
+
+  always_comb begin
+    vrf_at_reserve = '0;
+    vrf_over_one   = '0;
+    vrf_over_two   = '0;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      vrf_at_reserve[vrf] = (vrf_used_q[vrf] >= COUNT_W'(DELTA_RESERVED));
+      vrf_over_one[vrf]   = (vrf_used_q[vrf] > COUNT_W'(DELTA_RESERVED));
+      vrf_over_two[vrf]   = (vrf_used_q[vrf] > COUNT_W'(DELTA_RESERVED + 1));
+    end
+  end
+
+  // Shared use moves by one for each entry taken or given back above a VRF's reserve
+  always_comb begin
+    shared_take = alloc_q && vrf_at_reserve[dec_cmd_q.vrf] && !(retire_q && retire_same_vrf);
+    shared_back_cancel = free_cancel && vrf_over_one[dec_cmd_q.vrf];
+    shared_back_retire = retire_q && !(alloc_q && retire_same_vrf) &&
+        ((free_cancel && retire_same_vrf) ? vrf_over_two[retire_vrf] : vrf_over_one[retire_vrf]);
+  end
+
+  always_comb begin
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      vrf_used_next[vrf] = vrf_used_q[vrf];
+      if (alloc_q && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
+        vrf_used_next[vrf] = vrf_used_next[vrf] + 1'b1;
+      end
+      if (free_cancel && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
+        vrf_used_next[vrf] = vrf_used_next[vrf] - 1'b1;
+      end
+      if (retire_q && (retire_vrf == VRF_W'(vrf))) begin
+        vrf_used_next[vrf] = vrf_used_next[vrf] - 1'b1;
+      end
+    end
+    shared_used_next = shared_used_q + COUNT_W'(shared_take) - COUNT_W'(shared_back_cancel) -
+        COUNT_W'(shared_back_retire);
+    total_used_next = total_used_q + COUNT_W'(alloc_q) - COUNT_W'(free_cancel) - COUNT_W'(retire_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrf_used_q    <= '0;
+      shared_used_q <= '0;
+      total_used_q  <= '0;
+    end else begin
+      vrf_used_q    <= vrf_used_next;
+      shared_used_q <= shared_used_next;
+      total_used_q  <= total_used_next;
+    end
+  end
+
+  assign delta_regs_occupancy = total_used_q;
+
+  // ===========================================================================
+  // Merge hand-off
+  // ===========================================================================
+
+  logic [ENTRIES-1:0] entry_eligible;
+  logic [ENTRIES-1:0] entry_disturb;
+  logic [ENTRIES-1:0] lock_onehot;
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      lock_onehot[entry] = lock_valid_q && !lock_new_q && target_onehot[entry];
+      entry_eligible[entry] = entry_pending[entry] && !entry_twin_q[entry] && !lock_onehot[entry];
+      entry_disturb[entry]  = (dec_final && target_pending && (hit_idx_s4 == DELTA_IDX_W'(entry))) ||
+          (commit_now && target_onehot[entry]) || rewrite_hit[entry];
+    end
+  end
+
+  chn_lpm6_delta_offer #(
+      .NUM_VRF(NUM_VRF)
+  ) u_offer (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .entry_eligible         (entry_eligible),
+      .entry_disturb          (entry_disturb),
+      .hold_load              (commit_now || dec_final),
+      .entry_route            (entry_route_q),
+      .delta_merge_valid      (delta_merge_valid),
+      .delta_merge_idx        (delta_merge_idx),
+      .delta_merge_route      (delta_merge_route),
+      .merge_delta_take       (merge_delta_take),
+      .merge_delta_round_start(merge_delta_round_start),
+      .merge_delta_long_held  (merge_delta_long_held),
+      .delta_merge_round_done (delta_merge_round_done)
+  );
+
+  // An overwrite of the offered entry drops the offer, so the flag is stable until the take
+  assign delta_merge_charged = entry_charged_q[delta_merge_idx];
+
+endmodule
