@@ -1,0 +1,272 @@
+// =============================================================================
+// chn_lpm6_delta_chk.sv : IPv6 delta buffer entry and hand-off assertions
+// =============================================================================
+
+module chn_lpm6_delta_chk
+  import chn_pkg::*;
+  import chn_delta_pkg::*;
+  import chn_lpm6_pkg::*;
+  import chn_lpm6_delta_pkg::*;
+#(
+    parameter int unsigned NUM_VRF = 16
+) (
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input logic            [DELTA_ENTRIES-1:0][ENTRY_STATE_W-1:0] entry_state_q,
+    input logic            [DELTA_ENTRIES-1:0]                    entry_twin_q,
+    input l6_delta_route_t [DELTA_ENTRIES-1:0]                    entry_route_q,
+    input logic            [        VRF_W-1:0]                    dec_vrf,
+    input logic                                                   dec_open_q,
+    input logic                                                   lock_valid_q,
+    input logic                                                   lock_new_q,
+    input logic                                                   alloc_q,
+    input logic                                                   retire_q,
+    input logic            [  DELTA_IDX_W-1:0]                    retire_idx_q,
+    input logic            [  DELTA_IDX_W-1:0]                    lock_idx_q,
+    input logic            [      NUM_VRF-1:0][      COUNT_W-1:0] vrf_used_q,
+    input logic            [      COUNT_W-1:0]                    shared_used_q,
+    input logic            [      COUNT_W-1:0]                    total_used_q,
+    input logic                                                   upd_delta_dec_valid,
+    input logic                                                   delta_upd_dec_done,
+    input logic                                                   delta_upd_dec_ok,
+    input logic                                                   upd_delta_commit,
+    input logic                                                   upd_delta_cancel,
+    input logic                                                   delta_merge_valid,
+    input logic            [  DELTA_IDX_W-1:0]                    delta_merge_idx,
+    input l6_delta_route_t                                        delta_merge_route,
+    input logic                                                   merge_delta_take,
+    input logic                                                   merge_delta_retire,
+    input logic            [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx,
+    input logic                                                   merge_delta_long_held,
+    input logic                                                   round_open_q,
+    input logic            [DELTA_ENTRIES-1:0]                    round_snapshot_q
+);
+
+  l6_delta_key_t [DELTA_ENTRIES-1:0] entry_key;
+
+  always_comb begin
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      entry_key[entry].vrf    = entry_route_q[entry].vrf;
+      entry_key[entry].prefix = entry_route_q[entry].prefix;
+      entry_key[entry].len    = entry_route_q[entry].len;
+    end
+  end
+
+  function automatic int vrf_slot(input logic [VRF_W-1:0] vrf);
+    return (int'(vrf) < NUM_VRF) ? int'(vrf) : 0;
+  endfunction
+
+  function automatic bit is_visible(input logic [ENTRY_STATE_W-1:0] state);
+    return state == ENTRY_PENDING || state == ENTRY_FROZEN;
+  endfunction
+
+  function automatic bit is_frozen(input logic [ENTRY_STATE_W-1:0] state);
+    return state == ENTRY_FROZEN || state == ENTRY_SHADOWED;
+  endfunction
+
+  // The checker samples the unit's asynchronous reset for its disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ===========================================================================
+  // Derived state
+  // ===========================================================================
+
+  logic                   written_q;
+  logic [DELTA_IDX_W-1:0] written_idx_q;
+  logic                   written_unique;
+  logic                   counts_match;
+  logic                   offer_twin;
+  logic                   entries_present;
+  logic                   decision_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q     <= 1'b0;
+      written_idx_q <= '0;
+    end else begin
+      written_q     <= upd_delta_commit && lock_valid_q;
+      written_idx_q <= lock_idx_q;
+    end
+  end
+
+  always_comb begin
+    int key_count;
+    key_count = 0;
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      if (is_visible(entry_state_q[entry]) && entry_key[entry] == entry_key[written_idx_q]) begin
+        key_count++;
+      end
+    end
+    written_unique = (key_count == 1);
+  end
+
+  // Counters against the entry states, with the reserved entry counted for the open decision
+  always_comb begin
+    int used[NUM_VRF];
+    int total;
+    int shared;
+    int reserved;
+    total    = 0;
+    shared   = 0;
+    reserved = 0;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      used[vrf] = 0;
+    end
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      if (entry_state_q[entry] == ENTRY_RESERVED) begin
+        reserved++;
+        total++;
+        used[vrf_slot(dec_vrf)]++;
+      end else if (entry_state_q[entry] != ENTRY_FREE) begin
+        total++;
+        used[vrf_slot(entry_route_q[entry].vrf)]++;
+      end
+    end
+    counts_match = (total == int'(total_used_q)) && (reserved <= 1);
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      counts_match = counts_match && (used[vrf] == int'(vrf_used_q[vrf]));
+      if (used[vrf] > DELTA_RESERVED) begin
+        shared += used[vrf] - DELTA_RESERVED;
+      end
+    end
+    counts_match = counts_match && (shared == int'(shared_used_q)) &&
+        (shared <= DELTA_ENTRIES - DELTA_RESERVED * NUM_VRF);
+  end
+
+  always_comb begin
+    entries_present = 1'b1;
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      if (entry_state_q[entry] != ENTRY_FREE && entry_state_q[entry] != ENTRY_RESERVED &&
+          int'(entry_route_q[entry].vrf) >= NUM_VRF) begin
+        entries_present = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    offer_twin = 1'b0;
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      if (is_frozen(entry_state_q[entry]) && entry_key[entry] == entry_key[delta_merge_idx]) begin
+        offer_twin = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decision_open_q <= 1'b0;
+    end else if (upd_delta_dec_valid) begin
+      decision_open_q <= 1'b1;
+    end else if ((delta_upd_dec_done && !delta_upd_dec_ok) || upd_delta_commit || upd_delta_cancel) begin
+      decision_open_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Entry invariants
+  // ===========================================================================
+
+  a_one_visible_per_key :
+  assert property (@(posedge clk) disable iff (!rst_n) written_q |-> written_unique)
+  else $error("two visible entries share a key");
+
+  a_counts_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_match)
+  else $error("reservation counters disagree with the entries");
+
+  a_entry_vrf_present :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_present)
+  else $error("entry owned by an absent VRF");
+
+  a_lock_target_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lock_valid_q && !alloc_q |-> (lock_new_q ? entry_state_q[lock_idx_q] == ENTRY_RESERVED
+                                             : entry_state_q[lock_idx_q] == ENTRY_PENDING))
+  else $error("locked entry in the wrong state");
+
+  a_set_aside_before_close :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q |-> !upd_delta_commit && !upd_delta_cancel)
+  else $error("decision closed before its entry was set aside");
+
+  a_shadowed_has_no_twin_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) delta_merge_valid |-> !offer_twin)
+  else $error("offered entry has a frozen twin");
+
+  // ===========================================================================
+  // Merge hand-off
+  // ===========================================================================
+
+  a_offer_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delta_merge_valid |-> entry_state_q[delta_merge_idx] == ENTRY_PENDING && !entry_twin_q[delta_merge_idx] &&
+        !(lock_valid_q && !lock_new_q && lock_idx_q == delta_merge_idx))
+  else $error("offered entry is locked, frozen or not visible");
+
+  a_offer_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delta_merge_valid |-> delta_merge_route == entry_route_q[delta_merge_idx])
+  else $error("offered route differs from the entry");
+
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    delta_merge_valid && !merge_delta_take |=>
+        !delta_merge_valid || ($stable(
+      delta_merge_idx
+  ) && $stable(
+      delta_merge_route
+  )))
+  else $error("offer changed while valid");
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid)
+  else $error("take without an offer");
+
+  a_retire_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_retire |-> is_frozen(
+      entry_state_q[merge_delta_retire_idx]
+  ))
+  else $error("retire of an entry that is not frozen");
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_retire && retire_q |-> merge_delta_retire_idx != retire_idx_q)
+  else $error("entry retired twice");
+
+  // ===========================================================================
+  // Decision handshake
+  // ===========================================================================
+
+  a_decide_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_delta_dec_valid |-> !decision_open_q && !dec_open_q)
+  else $error("decision requested while one is open");
+
+  a_decide_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_delta_dec_valid |-> ##DECIDE_LATENCY delta_upd_dec_done)
+  else $error("decision done late");
+
+  a_close_with_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) (upd_delta_commit || upd_delta_cancel) |-> lock_valid_q)
+  else $error("commit or cancel without a locked decision");
+
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_delta_commit && upd_delta_cancel))
+  else $error("commit and cancel together");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ===========================================================================
+  // Rounds between the steps of a long entry
+  // ===========================================================================
+
+  logic take_long;
+
+  assign take_long = l6_long_entry(delta_merge_route.len);
+
+  a_no_long_take_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && merge_delta_long_held |-> !take_long);
+
+  a_take_from_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_delta_take && round_open_q |-> round_snapshot_q[delta_merge_idx]);
+
+endmodule
