@@ -651,6 +651,7 @@ module tb
   int              merge_max;
 
   int unsigned     commands_sent;
+  int unsigned     resets;
   int              round_wait;
   logic            take_want;
 
@@ -683,8 +684,9 @@ module tb
     cycle++;
 
     if (!rst_n) begin
-      // Nothing active in reset
+      // Nothing active in reset, and everything in flight is dropped
       check(!sts_tvalid && !cmd_tready && !delta_merge_valid && !delta_hit.match, "outputs active in reset");
+      clear_reference();
     end else begin
       l6_slot_t      slot;
       expect_t       expect_now;
@@ -1024,6 +1026,36 @@ module tb
     end
   endfunction
 
+  function automatic void clear_reference();
+    entries.delete();
+    events.delete();
+    expected.delete();
+    sent.delete();
+    decided.delete();
+    decided_code.delete();
+    decided_charged.delete();
+    last_take_cycle.delete();
+    frame_beats.delete();
+    frame_last.delete();
+    for (int vrf = 0; vrf < MAX_VRF; vrf++) begin
+      committed[vrf].delete();
+      lpm_table[vrf].delete();
+      trie[vrf].delete();
+      outstanding[vrf] = 0;
+    end
+    merge_state     = M_IDLE;
+    merge_in_round  = 1'b0;
+    round_done_seen = 1'b0;
+    long_held       = 1'b0;
+    take_want               <= 1'b0;
+    cmd_tvalid              <= 1'b0;
+    charge_busy             <= 1'b0;
+    alloc_upd_charge_done   <= 1'b0;
+    merge_delta_retire      <= 1'b0;
+    merge_delta_round_start <= 1'b0;
+    merge_delta_long_held   <= 1'b0;
+  endfunction
+
   // ===========================================================================
   // Lookup slots
   // ===========================================================================
@@ -1114,6 +1146,15 @@ module tb
     // Bursts against a stalled merge, so the buffer and the queues fill
     take_percent = 0;
     run_phase(PHASE_FILL, PHASE_CMDS);
+
+    // Reset with the buffer full and commands, statuses and lookups in flight
+    resets++;
+    rst_n     <= 1'b0;
+    init_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    init_done <= 1'b1;
     take_percent = 30;
     merge_min    = 5;
     merge_max    = 20;
@@ -1135,7 +1176,8 @@ module tb
              commands_sent, statuses[0], statuses[1], statuses[2], full_decided, full_queue, statuses[3]);
     $display("tb: %0d lookups matched an entry, %0d a tombstone; %0d fallback rewrites, %0d overwrites, %0d shadows",
              lookups_matched, tombstones_matched, rewrites, overwrites, shadows);
-    $display("tb: %0d takes, %0d of long entries, %0d rounds, %0d cycles", takes, long_takes, rounds, cycle);
+    $display("tb: %0d takes, %0d of long entries, %0d rounds, %0d resets in traffic, %0d cycles", takes, long_takes,
+             rounds, resets, cycle);
     check(statuses[0] > 500 && statuses[1] > 0 && statuses[2] > 0 && statuses[3] > 0, "a status code never seen");
     check(full_decided > 0 && full_queue > 0, "the buffer or a queue never filled");
     check(rewrites > 0 && overwrites > 0 && shadows > 0 && long_takes > 0 && tombstones_matched > 0,
