@@ -119,7 +119,8 @@ module tb
   always @(posedge clk) begin
     cycle++;
     if (cycle > CYCLE_LIMIT) begin
-      $error("FAIL: watchdog at cycle %0d", cycle);
+      $error("watchdog: no finish after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
   end
@@ -449,11 +450,7 @@ module tb
 
     $display("tb: charges ok %0d quota %0d full %0d, %0d cycles", codes[0], codes[1], codes[2], cycle);
     check(codes[0] > 50 && codes[1] > 20 && codes[2] > 20, "a charge code was seldom seen");
-    if (failed == 0) begin
-      $display("PASS: %0d checks", passed);
-    end else begin
-      $error("FAIL: %0d of %0d checks", failed, passed + failed);
-    end
+    $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 

@@ -1183,18 +1183,15 @@ module tb
     check(rewrites > 0 && overwrites > 0 && shadows > 0 && long_takes > 0 && tombstones_matched > 0,
           "a rule was never exercised");
     check(cycle < CYCLE_LIMIT, "cycle limit reached");
-    if (failed == 0) begin
-      $display("PASS: %0d checks", passed);
-    end else begin
-      $error("FAIL: %0d of %0d checks", failed, passed + failed);
-    end
+    $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
   // Cycle watchdog
   always @(posedge clk) begin
     if (cycle > CYCLE_LIMIT + DRAIN_LIMIT) begin
-      $error("FAIL: watchdog at cycle %0d", cycle);
+      $error("watchdog: no finish after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
   end
