@@ -501,11 +501,11 @@ act as 256. In pool k with N[k] pages they give
 pages. A VRF's unmet minimum is unmet[v][k] = max(0, min[v][k] − owned[v][k]),
 where owned[v][k] is its usage in pool k.
 
-An add or modify that needs a new delta entry, or that overwrites a pending
-delete, holds whole pages in every pool that its merge can grow, from its
-commit until its delta entry retires. An add or modify that overwrites a
-pending entry which already holds pages holds nothing new. Deletes and
-commands on the default route hold nothing. The hold h[k] depends on the
+An add or modify holds whole pages in every pool that its merge can grow, from
+its commit until its delta entry retires, unless it overwrites a pending entry
+which already holds pages. A delete that overwrites a pending add keeps that
+add's hold until the entry retires. Deletes and commands on the default route
+take no hold of their own. The hold h[k] depends on the
 prefix length and the stage s = ⌈len/8⌉ − 1 of a length above 16, as listed
 below in pages.
 
