@@ -645,6 +645,16 @@ below.
    * - Adds of several VRFs on one pool
      - Decided one at a time. Each decision sees the holds of every earlier
        ok decision, so committed holds never exceed the free pages.
+   * - A delete overwrites a pending add of its key
+     - The entry becomes a tombstone and keeps the add's hold until it
+       retires. A later add on the key then takes no new hold.
+   * - VRF_MIN or VRF_MAX written while adds of the VRF are pending
+     - Holds already granted stay. Decisions after the write's access phase
+       use the new value.
+   * - POOL_FREE, POOL_OWNED or POOL_HELD read while a merge takes or frees
+       pages
+     - Each value is a count from one of the cycles up to the access phase.
+       The three registers are not guaranteed to show one cycle together.
    * - Delete in a VRF whose pools are full
      - Answered ok when a delta entry is available. Its merge borrows the
        reserve page (section 7.4) and retires.
