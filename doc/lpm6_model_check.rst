@@ -12,7 +12,7 @@ the reclaim of replaced blocks, like the IPv4 pipeline model, and adds the
 shapes that path compression brings: a node built above an existing node, a
 branch node, a parent rebuilt with a second pointer, a node removed, a node
 collapsed into its parent, and the cover of a node that gets a new parent.
-The model is written from the IPv6 LPM Engine Interface Specification and the
+The model is written from the Chinle-LPM IPv6 Engine Interface Specification and the
 plan of the engine, not from the RTL.
 
 1.1 Trie
