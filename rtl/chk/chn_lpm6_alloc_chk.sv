@@ -14,11 +14,13 @@ module chn_lpm6_alloc_chk
     input logic                                                                        clk,
     input logic                                                                        rst_n,
     input logic                                                                        init_done,
+    input logic           [                MAX_VRF-1:0][   L6_FRAC_W-1:0]              cfg_vrf_min,
     input logic           [                MAX_VRF-1:0][   L6_FRAC_W-1:0]              cfg_vrf_max,
     input logic                                                                        upd_alloc_charge_valid,
     input logic           [                  VRF_W-1:0]                                upd_alloc_charge_vrf,
     input logic           [               L6_LEN_W-1:0]                                upd_alloc_charge_len,
     input logic                                                                        charge_accept,
+    input logic                                                                        charge_snapshot,
     input logic                                                                        alloc_upd_charge_done,
     input status_e                                                                     alloc_upd_charge_code,
     input logic                                                                        merge_alloc_release_valid,
@@ -52,6 +54,13 @@ module chn_lpm6_alloc_chk
     longint capped;
     capped = (fraction > 256) ? 256 : longint'(fraction);
     return (capped * pool_pages(pool)) / 256;
+  endfunction
+
+  // Minimum in pages, over the pool less its reserve and the shared empty page of LF1
+  function automatic longint min_pages(input logic [L6_FRAC_W-1:0] fraction, input int unsigned pool);
+    longint capped;
+    capped = (fraction > 256) ? 256 : longint'(fraction);
+    return (capped * (pool_pages(pool) - ((pool == L6_POOL_LF1) ? 2 : 1))) / 256;
   endfunction
 
   // ===========================================================================
@@ -128,6 +137,49 @@ module chn_lpm6_alloc_chk
           longint'(merge_alloc_release_pages[pool]) > longint'(held_pages[merge_alloc_release_vrf][pool])) begin
         release_above_held = 1'b1;
       end
+    end
+  end
+
+  // The code of a charge by the specification's rule, from the counts of the
+  // cycle in which the charge reads them
+  status_e expected_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_code_q <= STS_OK;
+    end else if (charge_snapshot) begin
+      bit quota;
+      bit full;
+      quota = (int'(request_vrf) >= NUM_VRF);
+      full  = 1'b0;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        longint claims;
+        longint free_now;
+        if (request_hold[pool] == '0 || int'(request_vrf) >= NUM_VRF) continue;
+        if (longint'(owned_pages[request_vrf][pool]) + longint'(request_hold[pool]) > max_pages(
+                request_max, pool
+            )) begin
+          quota = 1'b1;
+        end
+        if (longint'(owned_pages[request_vrf][pool]) + longint'(held_pages[request_vrf][pool]) +
+            longint'(request_hold[pool]) > max_pages(
+                request_max, pool
+            )) begin
+          full = 1'b1;
+        end
+        claims = 0;
+        for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+          longint held_after;
+          longint unmet;
+          held_after = longint'(held_pages[vrf][pool]) + ((vrf == int'(request_vrf)) ? longint'(request_hold[pool]) : 0);
+          unmet = min_pages(cfg_vrf_min[vrf], pool) - longint'(owned_pages[vrf][pool]);
+          if (unmet < 0) unmet = 0;
+          claims += (held_after > unmet) ? held_after : unmet;
+        end
+        free_now = longint'(free_pages[pool]) + longint'(alloc_merge_lent[pool]);
+        if (free_now < 1 + claims) full = 1'b1;
+      end
+      expected_code_q <= quota ? STS_QUOTA : (full ? STS_FULL : STS_OK);
     end
   end
 
@@ -213,6 +265,9 @@ module chn_lpm6_alloc_chk
   assert property (merge_alloc_release_valid |-> int'(merge_alloc_release_vrf) < NUM_VRF);
 
   // No grant above the maximum in effect, no release above the hold
+  a_charge_rule :
+  assert property (alloc_upd_charge_done |-> alloc_upd_charge_code == expected_code_q);
+
   a_grant_within_max :
   assert property (alloc_upd_charge_done && alloc_upd_charge_code == STS_OK |-> !grant_above_max);
   a_release_within_held :

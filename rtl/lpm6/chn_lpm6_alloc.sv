@@ -268,6 +268,7 @@ module chn_lpm6_alloc
       .release_pages(merge_alloc_release_pages),
       .owned_pages  (owned_pages),
       .free_pages   (free_pages),
+      .pool_lent    (alloc_merge_lent),
       .hold_take    (hold_take),
       .hold_give    (hold_give),
       .held_pages   (held_pages)

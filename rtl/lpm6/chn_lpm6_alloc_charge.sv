@@ -37,6 +37,7 @@ module chn_lpm6_alloc_charge
     // Pool state
     input logic [     NUM_VRF-1:0][L6_NUM_POOLS-1:0][PAGES_W-1:0] owned_pages,
     input logic [L6_NUM_POOLS-1:0][     PAGES_W-1:0]              free_pages,
+    input logic [L6_NUM_POOLS-1:0]                                pool_lent,
     input logic [L6_NUM_POOLS-1:0][     NUM_VRF-1:0]              hold_take,
     input logic [L6_NUM_POOLS-1:0][     NUM_VRF-1:0]              hold_give,
 
@@ -80,9 +81,16 @@ module chn_lpm6_alloc_charge
     return CLAIM_W'(scaled >> FRACTION_SHIFT);
   endfunction
 
-  function automatic logic [CLAIM_W-1:0] pages_ceiling(input logic [L6_FRAC_W-1:0] fraction, input int unsigned pool);
+  // The minimum is taken over the pages a VRF can own, without the merge
+  // reserve and the shared empty page of LF1, so minimums summing to 256 fit
+  function automatic int unsigned pool_kept_pages(input int unsigned pool);
+    return (pool == L6_POOL_LF1) ? 2 : 1;
+  endfunction
+
+  function automatic logic [CLAIM_W-1:0] pages_minimum(input logic [L6_FRAC_W-1:0] fraction, input int unsigned pool);
     logic [SCALED_W-1:0] scaled;
-    scaled = (SCALED_W'(capped(fraction)) << pool_page_shift(pool)) + SCALED_W'(FRACTION_ONE - 1);
+    scaled = (SCALED_W'(capped(fraction)) << pool_page_shift(pool)) -
+        SCALED_W'(capped(fraction)) * SCALED_W'(pool_kept_pages(pool));
     return CLAIM_W'(scaled >> FRACTION_SHIFT);
   endfunction
 
@@ -152,7 +160,7 @@ module chn_lpm6_alloc_charge
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       max_pages[pool] = pages_floor(max_fraction_s1, pool);
       for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
-        min_pages[vrf][pool]  = pages_ceiling(cfg_vrf_min[vrf], pool);
+        min_pages[vrf][pool]  = pages_minimum(cfg_vrf_min[vrf], pool);
         held_after[vrf][pool] = CLAIM_W'(held_q[vrf][pool]) + (vrf_hit_s1[vrf] ? CLAIM_W'(hold_s1[pool]) : '0);
       end
     end
@@ -170,11 +178,14 @@ module chn_lpm6_alloc_charge
 
   // Owned, free and held pages are read in one cycle. A page taken under a
   // hold or refilled into one moves between owned and held at a single edge,
-  // so only a snapshot of all three from one cycle is exact.
+  // so only a snapshot of all three from one cycle is exact. A lent reserve
+  // page counts as free here, because it is home before the next entry merges.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      owned_s2          <= owned_pages;
-      free_s2           <= free_pages;
+      owned_s2 <= owned_pages;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        free_s2[pool] <= free_pages[pool] + PAGES_W'(pool_lent[pool]);
+      end
       min_pages_s2      <= min_pages;
       held_after_s2     <= held_after;
       requester_held_s2 <= held_after[vrf_index_s1];
@@ -191,6 +202,7 @@ module chn_lpm6_alloc_charge
 
   pool_claims_t [NUM_VRF-1:0] unmet_pages;
   pool_usage_t                usage;
+  pool_usage_t                usage_owned;
 
   always_comb begin
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
@@ -201,13 +213,15 @@ module chn_lpm6_alloc_charge
       end
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      usage[pool] = QUOTA_W'(owned_s2[vrf_index_s2][pool]) + QUOTA_W'(requester_held_s2[pool]);
+      usage[pool]       = QUOTA_W'(owned_s2[vrf_index_s2][pool]) + QUOTA_W'(requester_held_s2[pool]);
+      usage_owned[pool] = QUOTA_W'(owned_s2[vrf_index_s2][pool]) + QUOTA_W'(hold_s2[pool]);
     end
   end
 
   pool_claims_t   [  NUM_VRF-1:0]              unmet_pages_s3;
   pool_claims_t   [  NUM_VRF-1:0]              held_after_s3;
   pool_usage_t                                 usage_s3;
+  pool_usage_t                                 usage_owned_s3;
   logic           [    POOLS-1:0][PAGES_W-1:0] free_s3;
   pool_claims_t                                max_pages_s3;
   logic                                        absent_s3;
@@ -219,6 +233,7 @@ module chn_lpm6_alloc_charge
       unmet_pages_s3 <= unmet_pages;
       held_after_s3  <= held_after_s2;
       usage_s3       <= usage;
+      usage_owned_s3 <= usage_owned;
       free_s3        <= free_s2;
       max_pages_s3   <= max_pages_s2;
       absent_s3      <= absent_s2;
@@ -233,9 +248,12 @@ module chn_lpm6_alloc_charge
 
   // A VRF claims the larger of its unmet minimum and its held pages, because
   // its own adds draw on its minimum first. Quota and full apply only in the
-  // pools that the hold grows.
+  // pools that the hold grows. Quota counts owned pages only, and an excess
+  // that comes from the holds of pending entries is answered full instead,
+  // because it goes away when they retire.
   pool_claims_t [NUM_VRF-1:0] claim;
   logic         [  POOLS-1:0] quota;
+  logic         [  POOLS-1:0] over_held;
 
   always_comb begin
     for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
@@ -245,12 +263,14 @@ module chn_lpm6_alloc_charge
       end
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      quota[pool] = absent_s3 || ((hold_s3[pool] != '0) && (usage_s3[pool] > QUOTA_W'(max_pages_s3[pool])));
+      quota[pool]     = absent_s3 || ((hold_s3[pool] != '0) && (usage_owned_s3[pool] > QUOTA_W'(max_pages_s3[pool])));
+      over_held[pool] = (hold_s3[pool] != '0) && (usage_s3[pool] > QUOTA_W'(max_pages_s3[pool]));
     end
   end
 
   pool_claims_t   [  NUM_VRF-1:0]              claim_s4;
   logic           [    POOLS-1:0]              quota_s4;
+  logic                                        over_held_s4;
   logic           [    POOLS-1:0][PAGES_W-1:0] free_s4;
   logic           [VRF_IDX_W-1:0]              vrf_index_s4;
   l6_pool_pages_t                              hold_s4;
@@ -259,6 +279,7 @@ module chn_lpm6_alloc_charge
     if (valid_q[3]) begin
       claim_s4     <= claim;
       quota_s4     <= quota;
+      over_held_s4 <= |over_held;
       free_s4      <= free_s3;
       vrf_index_s4 <= vrf_index_s3;
       hold_s4      <= hold_s3;
@@ -286,6 +307,7 @@ module chn_lpm6_alloc_charge
 
   logic           [NUM_GROUPS-1:0][  POOLS-1:0][GROUP_W-1:0] group_sum_s5;
   logic           [     POOLS-1:0]                           quota_s5;
+  logic                                                      over_held_s5;
   logic           [     POOLS-1:0][PAGES_W-1:0]              free_s5;
   logic           [ VRF_IDX_W-1:0]                           vrf_index_s5;
   l6_pool_pages_t                                            hold_s5;
@@ -294,6 +316,7 @@ module chn_lpm6_alloc_charge
     if (valid_q[4]) begin
       group_sum_s5 <= group_sum;
       quota_s5     <= quota_s4;
+      over_held_s5 <= over_held_s4;
       free_s5      <= free_s4;
       vrf_index_s5 <= vrf_index_s4;
       hold_s5      <= hold_s4;
@@ -319,6 +342,7 @@ module chn_lpm6_alloc_charge
 
   logic           [NUM_PAIRS-1:0][  POOLS-1:0][PAIR_W-1:0] pair_sum_s6;
   logic           [    POOLS-1:0]                          quota_s6;
+  logic                                                    over_held_s6;
   logic           [    POOLS-1:0][PAGES_W-1:0]             free_s6;
   logic           [VRF_IDX_W-1:0]                          vrf_index_s6;
   l6_pool_pages_t                                          hold_s6;
@@ -327,6 +351,7 @@ module chn_lpm6_alloc_charge
     if (valid_q[5]) begin
       pair_sum_s6  <= pair_sum;
       quota_s6     <= quota_s5;
+      over_held_s6 <= over_held_s5;
       free_s6      <= free_s5;
       vrf_index_s6 <= vrf_index_s5;
       hold_s6      <= hold_s5;
@@ -346,6 +371,7 @@ module chn_lpm6_alloc_charge
 
   logic           [    POOLS-1:0][TOTAL_W-1:0] claimed_s7;
   logic           [    POOLS-1:0]              quota_s7;
+  logic                                        over_held_s7;
   logic           [    POOLS-1:0][PAGES_W-1:0] free_s7;
   logic           [VRF_IDX_W-1:0]              vrf_index_s7;
   l6_pool_pages_t                              hold_s7;
@@ -354,6 +380,7 @@ module chn_lpm6_alloc_charge
     if (valid_q[6]) begin
       claimed_s7   <= claimed;
       quota_s7     <= quota_s6;
+      over_held_s7 <= over_held_s6;
       free_s7      <= free_s6;
       vrf_index_s7 <= vrf_index_s6;
       hold_s7      <= hold_s6;
@@ -374,7 +401,7 @@ module chn_lpm6_alloc_charge
     end
     if (|quota_s7) begin
       code = STS_QUOTA;
-    end else if (|full) begin
+    end else if (over_held_s7 || (|full)) begin
       code = STS_FULL;
     end else begin
       code = STS_OK;

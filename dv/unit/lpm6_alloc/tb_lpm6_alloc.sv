@@ -138,6 +138,7 @@ module tb
   int          owned            [MAX_VRF] [POOLS];
   int          held             [MAX_VRF] [POOLS];
   int          free_pages       [  POOLS];
+  bit          lent             [  POOLS];
   block_t      blocks           [      $];
   bit          taken            [  POOLS] [int];
 
@@ -157,24 +158,27 @@ module tb
     return (capped(int'(cfg.vrf_max[vrf])) * pool_pages(pool)) / 256;
   endfunction
 
+  // Over the pages a VRF can own: the reserve page and LF1's shared empty page stay out
   function automatic int min_pages(input int vrf, input int pool);
-    return (capped(int'(cfg.vrf_min[vrf])) * pool_pages(pool) + 255) / 256;
+    return (capped(int'(cfg.vrf_min[vrf])) * (pool_pages(pool) - ((pool == L6_POOL_LF1) ? 2 : 1))) / 256;
   endfunction
 
-  // The specification's check, in order: quota, then full, then ok
+  // The specification's check, in order: quota on owned pages, full on
+  // pending holds, full on the claims with a lent reserve counted free, then ok
   function automatic status_e expected_code(input int vrf, input int len);
     l6_pool_pages_t hold;
     bit             full;
     hold = l6_hold_pages(L6_LEN_W'(len));
     full = 1'b0;
     for (int pool = 0; pool < POOLS; pool++) begin
-      if (hold[pool] != 0 && owned[vrf][pool] + held[vrf][pool] + int'(hold[pool]) > max_pages(vrf, pool)) begin
+      if (hold[pool] != 0 && owned[vrf][pool] + int'(hold[pool]) > max_pages(vrf, pool)) begin
         return STS_QUOTA;
       end
     end
     for (int pool = 0; pool < POOLS; pool++) begin
       int claims;
       if (hold[pool] == 0) continue;
+      if (owned[vrf][pool] + held[vrf][pool] + int'(hold[pool]) > max_pages(vrf, pool)) full = 1'b1;
       claims = 0;
       for (int other = 0; other < NUM_VRF; other++) begin
         int after;
@@ -184,7 +188,7 @@ module tb
         if (unmet < 0) unmet = 0;
         claims += (after > unmet) ? after : unmet;
       end
-      if (free_pages[pool] < 1 + claims) full = 1'b1;
+      if (free_pages[pool] + int'(lent[pool]) < 1 + claims) full = 1'b1;
     end
     return full ? STS_FULL : STS_OK;
   endfunction
@@ -205,8 +209,7 @@ module tb
     repeat (2) @(posedge clk);
   endtask
 
-  task automatic charge(input int vrf, input int len);
-    status_e        want;
+  task automatic charge(input int vrf, input int len, output status_e want);
     int             waited;
     l6_pool_pages_t hold;
     want = expected_code(vrf, len);
@@ -231,6 +234,18 @@ module tb
     repeat (3) @(posedge clk);
   endtask
 
+  // A directed charge, whose code must also be the one the case was built for
+  task automatic charge_expect(input int vrf, input int len, input status_e intended, input string finding);
+    status_e want;
+    charge(vrf, len, want);
+    check(want == intended, $sformatf(
+          "%s: the reference gives %0d for VRF %0d /%0d, the case expects %0d", finding, want, vrf, len, intended));
+  endtask
+
+  task automatic release_all(input int vrf);
+    while (held[vrf].sum() > 0) release_hold(vrf);
+  endtask
+
   task automatic release_hold(input int vrf);
     l6_pool_pages_t pages;
     pages = '0;
@@ -251,7 +266,9 @@ module tb
   endtask
 
   // A whole page taken under a hold, as the merge engine takes a fresh page
-  task automatic take_page(input int vrf, input int pool, input alloc_mode_e mode);
+  block_t loan;
+
+  task automatic take_page(input int vrf, input int pool, input alloc_mode_e mode, input bit keep_loan = 1'b0);
     int     waited;
     block_t block;
     merge_alloc_req_valid      <= 1'b1;
@@ -279,9 +296,11 @@ module tb
     taken[pool][block.addr] = 1'b1;
     if (mode == ALLOC_RESERVE) begin
       free_pages[pool]--;
+      lent[pool] = 1'b1;
       settle();
       check(alloc_merge_lent[pool], "reserve not shown as lent");
-      give_back(block, 1'b1);
+      loan = block;
+      if (!keep_loan) give_back(block, 1'b1);
     end else begin
       owned[vrf][pool]++;
       held[vrf][pool]--;
@@ -291,7 +310,7 @@ module tb
     end
   endtask
 
-  task automatic give_back(input block_t block, input bit lent);
+  task automatic give_back(input block_t block, input bit from_loan);
     merge_alloc_free_valid      <= 1'b1;
     merge_alloc_free.vrf        <= VRF_W'(block.vrf);
     merge_alloc_free.pool       <= l6_pool_t'(block.pool);
@@ -301,10 +320,11 @@ module tb
     while (!alloc_merge_free_ready) @(posedge clk);
     merge_alloc_free_valid <= 1'b0;
     taken[block.pool].delete(block.addr);
-    if (!lent) owned[block.vrf][block.pool]--;
+    if (!from_loan) owned[block.vrf][block.pool]--;
     free_pages[block.pool]++;
+    if (from_loan) lent[block.pool] = 1'b0;
     settle();
-    if (lent) check(!alloc_merge_lent[block.pool], "reserve not home after its return");
+    if (from_loan) check(!alloc_merge_lent[block.pool], "reserve not home after its return");
   endtask
 
   task automatic query(input int vrf, input int pool);
@@ -354,6 +374,69 @@ module tb
   endfunction
 
   // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  task automatic set_limits(input int vrf, input int minimum, input int maximum);
+    cfg.vrf_min[vrf] = L6_FRAC_W'(minimum);
+    cfg.vrf_max[vrf] = L6_FRAC_W'(maximum);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Minimums that sum to the whole pool leave room for an add within one
+  task automatic directed_minimums();
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) set_limits(vrf, 256 / NUM_VRF, 256);
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) charge_expect(vrf, 128, STS_OK, "LS-1");
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) release_all(vrf);
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) set_limits(vrf, 0, 256);
+  endtask
+
+  // Pending holds over the maximum answer full, owned pages over it quota
+  task automatic directed_pending_holds();
+    localparam int unsigned LF2 = 2;
+    localparam int unsigned LF3 = 4;
+    int     smallest;
+    block_t block;
+    smallest = 256 / pool_pages(LF2);
+    set_limits(0, 0, smallest - 1);
+    charge_expect(0, 17, STS_QUOTA, "LS-4 below the smallest maximum");
+    charge_expect(0, 16, STS_OK, "LS-4 below the smallest maximum");
+    release_all(0);
+    set_limits(0, 0, smallest);
+    charge_expect(0, 64, STS_OK, "LS-4");
+    charge_expect(0, 64, STS_FULL, "LS-4 second add while the first is pending");
+    take_page(0, LF3, ALLOC_HOLD);
+    block = blocks.pop_back();
+    release_all(0);
+    charge_expect(0, 64, STS_QUOTA, "LS-4 with an owned page");
+    give_back(block, 1'b0);
+    set_limits(0, 0, 256);
+  endtask
+
+  // Another VRF's lent reserve page does not refuse an add within a minimum
+  task automatic directed_lent_reserve();
+    localparam int unsigned C2 = 1;
+    int     minimum;
+    block_t owned_blocks[$];
+    set_limits(1, 128, 256);
+    minimum = min_pages(1, C2);
+    for (int page = 0; page < pool_pages(C2) - 1 - minimum; page++) begin
+      charge_expect(0, 20, STS_OK, "LS-7 fill");
+      take_page(0, C2, ALLOC_HOLD);
+      owned_blocks.push_back(blocks.pop_back());
+    end
+    release_all(0);
+    charge_expect(1, 20, STS_OK, "LS-7 with the reserve home");
+    release_all(1);
+    take_page(0, C2, ALLOC_RESERVE, 1'b1);
+    charge_expect(1, 20, STS_OK, "LS-7 with the reserve lent");
+    release_all(1);
+    give_back(loan, 1'b1);
+    while (owned_blocks.size() > 0) give_back(owned_blocks.pop_front(), 1'b0);
+    set_limits(1, 0, 256);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -395,6 +478,10 @@ module tb
     $display("tb: initialization took %0d cycles", waited);
     for (int pool = 0; pool < POOLS; pool++) query($urandom_range(0, NUM_VRF - 1), pool);
 
+    directed_minimums();
+    directed_pending_holds();
+    directed_lent_reserve();
+
     // Random charges, pages, releases and reserve loans
     for (int operation = 0; operation < OPERATIONS; operation++) begin
       int vrf;
@@ -410,7 +497,10 @@ module tb
       case ($urandom_range(
           0, 9
       ))
-        0, 1, 2, 3: charge(vrf, random_len());
+        0, 1, 2, 3: begin
+          status_e code;
+          charge(vrf, random_len(), code);
+        end
         4, 5: begin
           // A page under a hold, in a pool where the VRF holds one
           pool = $urandom_range(0, POOLS - 1);
@@ -426,12 +516,12 @@ module tb
             give_back(block, 1'b0);
           end
         end
-        7:          release_hold(vrf);
+        7:       release_hold(vrf);
         8: begin
           pool = $urandom_range(0, POOLS - 1);
           if (free_pages[pool] > 0 && !alloc_merge_lent[pool]) take_page(vrf, pool, ALLOC_RESERVE);
         end
-        default:    query(vrf, $urandom_range(0, POOLS - 1));
+        default: query(vrf, $urandom_range(0, POOLS - 1));
       endcase
     end
 
