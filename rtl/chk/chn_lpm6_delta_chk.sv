@@ -14,8 +14,11 @@ module chn_lpm6_delta_chk
     input logic                                                   rst_n,
     input logic            [DELTA_ENTRIES-1:0][ENTRY_STATE_W-1:0] entry_state_q,
     input logic            [DELTA_ENTRIES-1:0]                    entry_twin_q,
+    input logic            [DELTA_ENTRIES-1:0]                    entry_shared_q,
     input l6_delta_route_t [DELTA_ENTRIES-1:0]                    entry_route_q,
     input logic            [        VRF_W-1:0]                    dec_vrf,
+    input logic                                                   dec_del,
+    input logic                                                   dec_shared_q,
     input logic                                                   dec_open_q,
     input logic                                                   lock_valid_q,
     input logic                                                   lock_new_q,
@@ -23,7 +26,7 @@ module chn_lpm6_delta_chk
     input logic                                                   retire_q,
     input logic            [  DELTA_IDX_W-1:0]                    retire_idx_q,
     input logic            [  DELTA_IDX_W-1:0]                    lock_idx_q,
-    input logic            [      NUM_VRF-1:0][      COUNT_W-1:0] vrf_used_q,
+    input logic            [      NUM_VRF-1:0][      COUNT_W-1:0] vrf_reserved_q,
     input logic            [      COUNT_W-1:0]                    shared_used_q,
     input logic            [      COUNT_W-1:0]                    total_used_q,
     input logic                                                   upd_delta_dec_valid,
@@ -100,34 +103,35 @@ module chn_lpm6_delta_chk
     written_unique = (key_count == 1);
   end
 
-  // Counters against the entry states, with the reserved entry counted for the open decision
+  // Counters against the entry states, with the set-aside entry counted for the open decision
   always_comb begin
-    int used[NUM_VRF];
+    int reserved_used[NUM_VRF];
     int total;
     int shared;
-    int reserved;
-    total    = 0;
-    shared   = 0;
-    reserved = 0;
+    int set_aside;
+    total     = 0;
+    shared    = 0;
+    set_aside = 0;
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      used[vrf] = 0;
+      reserved_used[vrf] = 0;
     end
     for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
-      if (entry_state_q[entry] == ENTRY_RESERVED) begin
-        reserved++;
+      if (entry_state_q[entry] != ENTRY_FREE) begin
         total++;
-        used[vrf_slot(dec_vrf)]++;
-      end else if (entry_state_q[entry] != ENTRY_FREE) begin
-        total++;
-        used[vrf_slot(entry_route_q[entry].vrf)]++;
+        if (entry_state_q[entry] == ENTRY_RESERVED) set_aside++;
+        if (entry_shared_q[entry]) begin
+          shared++;
+        end else if (entry_state_q[entry] == ENTRY_RESERVED) begin
+          reserved_used[vrf_slot(dec_vrf)]++;
+        end else begin
+          reserved_used[vrf_slot(entry_route_q[entry].vrf)]++;
+        end
       end
     end
-    counts_match = (total == int'(total_used_q)) && (reserved <= 1);
+    counts_match = (total == int'(total_used_q)) && (set_aside <= 1);
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      counts_match = counts_match && (used[vrf] == int'(vrf_used_q[vrf]));
-      if (used[vrf] > DELTA_RESERVED) begin
-        shared += used[vrf] - DELTA_RESERVED;
-      end
+      counts_match = counts_match && (reserved_used[vrf] == int'(vrf_reserved_q[vrf])) &&
+          (reserved_used[vrf] <= DELTA_RESERVED);
     end
     counts_match = counts_match && (shared == int'(shared_used_q)) &&
         (shared <= DELTA_ENTRIES - DELTA_RESERVED * NUM_VRF);
@@ -177,6 +181,19 @@ module chn_lpm6_delta_chk
   a_entry_vrf_present :
   assert property (@(posedge clk) disable iff (!rst_n) entries_present)
   else $error("entry owned by an absent VRF");
+
+  // Adds and modifies leave a VRF its last reserved entry and the last shared one
+  a_add_keeps_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_q && !dec_del && !dec_shared_q |-> int'(vrf_reserved_q[vrf_slot(
+      dec_vrf
+  )]) < DELTA_RESERVED - 1)
+  else $error("add took the last reserved entry of its VRF");
+
+  a_add_keeps_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_q && !dec_del && dec_shared_q |-> int'(shared_used_q) + 2 <= DELTA_ENTRIES - DELTA_RESERVED * NUM_VRF)
+  else $error("add took the last shared entry");
 
   a_lock_target_state :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,6 +21,7 @@ module tb
   localparam longint CYCLE_LIMIT = 600_000;
   localparam int unsigned DRAIN_LIMIT = 40_000;
   localparam int unsigned QUEUE_DEPTH = VRF_QUEUE_DEPTH;
+  localparam int unsigned STATUS_AT_ONCE = 8;
 
   // Events reach the lookups two cycles after the cycle they are seen in:
   // a status transfer in cycle c is first seen by a slot in cycle c+2 (an
@@ -37,6 +38,7 @@ module tb
     l6_delta_route_t route;
     entry_state_e    state;
     bit              charged;
+    bit              shared;
     int              idx;
   } entry_t;
 
@@ -59,6 +61,7 @@ module tb
     longint          cycle;
     l6_delta_route_t route;
     bit              charged;
+    bit              shared;
     int              idx;
   } event_t;
 
@@ -293,32 +296,43 @@ module tb
     return -1;
   endfunction
 
-  function automatic int entries_of(input int vrf);
-    int count;
-    count = 0;
-    foreach (entries[position]) begin
-      if (int'(entries[position].route.vrf) == vrf) count++;
+  // An entry whose retirement the buffer has seen but the reference not yet
+  function automatic bit retiring(input int position, input longint now);
+    foreach (events[event_index]) begin
+      if (events[event_index].kind == EV_RETIRE && events[event_index].cycle <= now &&
+          entries[position].state != E_PENDING && entries[position].idx == events[event_index].idx) begin
+        return 1'b1;
+      end
     end
-    return count;
+    return 1'b0;
   endfunction
 
-  // Entries a command of this VRF may still take, reserved first then shared
-  function automatic int available(input int vrf);
+  // A new entry counts against the VRF's reserved entries or the shared ones.
+  // A delete may take all 8 reserved and the last shared entry, an add or
+  // modify only 7 reserved and never the last shared one.
+  function automatic void new_entry_room(input int vrf, input bit del, input longint now, output bit room,
+                                         output bit shared);
+    int reserved_used;
     int shared_used;
-    int own_used;
-    shared_used = 0;
-    for (int other = 0; other < NUM_VRF; other++) begin
-      int used;
-      used = entries_of(other);
-      if (used > DELTA_RESERVED) shared_used += used - DELTA_RESERVED;
+    int limit;
+    reserved_used = 0;
+    shared_used   = 0;
+    foreach (entries[position]) begin
+      if (retiring(position, now)) continue;
+      if (entries[position].shared) begin
+        shared_used++;
+      end else if (int'(entries[position].route.vrf) == vrf) begin
+        reserved_used++;
+      end
     end
-    own_used = entries_of(vrf);
-    return ((own_used < DELTA_RESERVED) ? DELTA_RESERVED - own_used : 0) + SHARED_ENTRIES - shared_used;
+    limit  = del ? DELTA_RESERVED : DELTA_RESERVED - 1;
+    shared = (reserved_used >= limit);
+    room   = !shared || (SHARED_ENTRIES - shared_used >= (del ? 1 : 2));
   endfunction
 
   // A commit overwrites a pending entry of its key or takes a new one, and
   // rewrites the fallback of every delete it covers
-  function automatic void apply_commit(input l6_delta_route_t route, input bit charged);
+  function automatic void apply_commit(input l6_delta_route_t route, input bit charged, input bit shared);
     int         target;
     int         frozen;
     l6_route_t  new_fallback;
@@ -363,6 +377,7 @@ module tb
       fresh.route   = route;
       fresh.state   = E_PENDING;
       fresh.charged = charged;
+      fresh.shared  = shared;
       fresh.idx     = -1;
       entries.push_back(fresh);
     end
@@ -371,7 +386,7 @@ module tb
   function automatic void apply_event(input event_t happening);
     int position;
     case (happening.kind)
-      EV_COMMIT: apply_commit(happening.route, happening.charged);
+      EV_COMMIT: apply_commit(happening.route, happening.charged, happening.shared);
       EV_TAKE: begin
         position = find_entry(happening.route, E_PENDING);
         check(position >= 0, "take of an entry that is not pending");
@@ -434,6 +449,7 @@ module tb
     PHASE_FILL,
     PHASE_LONG,
     PHASE_DISABLED,
+    PHASE_DIRECTED,
     PHASE_DONE
   } phase_e;
 
@@ -612,7 +628,10 @@ module tb
   // Allocator stub: the code of a charge follows the command's sequence number
   // ===========================================================================
 
+  bit stub_all_ok;
+
   function automatic status_e stub_code(input int seq);
+    if (stub_all_ok) return STS_OK;
     if (seq % 13 == 7) return STS_QUOTA;
     if (seq % 17 == 3) return STS_FULL;
     return STS_OK;
@@ -675,6 +694,11 @@ module tb
   status_e decided_code        [int];
   bit      decided_charged     [int];
   bit      decided             [int];
+  bit      decided_shared      [int];
+  status_e directed_code       [int];
+  string   directed_case;
+  bit      hold_ready;
+  longint  last_beat_cycle;
 
   // ===========================================================================
   // Testbench process
@@ -745,7 +769,8 @@ module tb
       if (upd_delta_dec_valid) begin
         l6_delta_route_t key;
         int              pending;
-        int              need;
+        bit              room;
+        bit              shared;
         dec_seq   = int'(upd_delta_dec_cmd.seq);
         dec_cycle = cycle;
         check(sent.exists(dec_seq) && !sent[dec_seq].malformed, $sformatf("decision of seq %0d", dec_seq));
@@ -760,8 +785,9 @@ module tb
                 "decided command differs from the frame");
         end
         pending = find_entry(key, E_PENDING);
-        need = upd_delta_dec_cmd.del ? 1 : 2;
-        dec_ok = (pending >= 0) || (available(int'(upd_delta_dec_cmd.vrf)) >= need);
+        new_entry_room(int'(upd_delta_dec_cmd.vrf), upd_delta_dec_cmd.del, cycle, room, shared);
+        dec_ok = (pending >= 0) || room;
+        decided_shared[dec_seq] = shared;
         dec_charge = !upd_delta_dec_cmd.del && !(pending >= 0 && entries[pending].charged);
         dec_tolerate_take = last_take_cycle.exists(key_of(key.prefix, int'(key.len))) &&
             last_take_cycle[key_of(key.prefix, int'(key.len))] + 8 >= cycle;
@@ -849,6 +875,7 @@ module tb
               commit.cycle   = cycle;
               commit.route   = sent[seq].route;
               commit.charged = decided_charged.exists(seq) && decided_charged[seq];
+              commit.shared  = decided_shared.exists(seq) && decided_shared[seq];
               commit.idx     = -1;
               events.push_back(commit);
             end
@@ -858,20 +885,27 @@ module tb
           if (decided.exists(seq)) decided.delete(seq);
           if (decided_code.exists(seq)) decided_code.delete(seq);
           if (decided_charged.exists(seq)) decided_charged.delete(seq);
+          if (decided_shared.exists(seq)) decided_shared.delete(seq);
+          if (directed_code.exists(seq)) begin
+            check(beat.code == directed_code[seq], $sformatf(
+                  "%s: seq %0d answered %0d, the case expects %0d", directed_case, seq, beat.code, directed_code[seq]));
+            directed_code.delete(seq);
+          end
         end
       end
-      sts_tready <= ($urandom_range(0, 9) < 7);
+      sts_tready <= !hold_ready && ($urandom_range(0, 9) < 7);
 
       // -----------------------------------------------------------------------
       // Command stream
       // -----------------------------------------------------------------------
 
       if (cmd_tvalid && cmd_tready) begin
+        if (cmd_tlast) last_beat_cycle = cycle;
         void'(frame_beats.pop_front());
         void'(frame_last.pop_front());
       end
       if (!cmd_tvalid || cmd_tready) begin
-        if (frame_beats.size() == 0 && phase != PHASE_DONE && sent.num() < 40 && $urandom_range(
+        if (frame_beats.size() == 0 && phase != PHASE_DONE && phase != PHASE_DIRECTED && sent.num() < 40 && $urandom_range(
                 0, 99
             ) < ((phase == PHASE_FILL) ? 15 : 8)) begin
           build_frame(phase == PHASE_LONG || phase == PHASE_NORMAL);
@@ -1034,6 +1068,8 @@ module tb
     decided.delete();
     decided_code.delete();
     decided_charged.delete();
+    decided_shared.delete();
+    directed_code.delete();
     last_take_cycle.delete();
     frame_beats.delete();
     frame_last.delete();
@@ -1106,6 +1142,112 @@ module tb
     repeat (HIT_CYCLES + 4) @(posedge clk);
   endtask
 
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  int unsigned directed_key;
+
+  // One command, sent alone and answered before the next
+  task automatic send_alone(input bit del, input int vrf, input status_e intended);
+    l6_cmd_beat0_t                   head;
+    logic            [L6_ADDR_W-1:0] prefix;
+    l6_delta_route_t                 route;
+    sent_t                           record;
+    l6_route_t                       fallback;
+    longint                          start;
+
+    prefix = {16'h3fff, 16'(vrf), 32'h0, 32'h0, 32'(directed_key)};
+    directed_key++;
+    head         = '0;
+    head.opcode  = del ? 4'(OP_DELETE) : 4'(OP_ADD);
+    head.vrf     = VRF_W'(vrf);
+    head.len     = L6_LEN_W'(128);
+    head.seq     = SEQ_W'(next_seq);
+    head.nh      = del ? '0 : NH_W'(directed_key);
+    route        = '0;
+    route.del    = del;
+    route.vrf    = head.vrf;
+    route.prefix = prefix;
+    route.len    = head.len;
+    route.nh     = head.nh;
+    if (del) begin
+      fallback      = longest(vrf, TABLE_COMMITTED, prefix, 128);
+      head.fb_valid = fallback.valid;
+      head.fb_len   = fallback.valid ? fallback.len : '0;
+      head.fb_nh    = fallback.valid ? fallback.nh : '0;
+      if (fallback.valid) route.fallback = fallback;
+    end
+
+    record.seq              = next_seq;
+    record.malformed        = 1'b0;
+    record.route            = route;
+    record.sent_cycle       = cycle;
+    sent[next_seq]          = record;
+    directed_code[next_seq] = intended;
+    outstanding[vrf]++;
+    frame_beats.push_back(CMD_DATA_W'(head));
+    frame_last.push_back(1'b0);
+    frame_beats.push_back(prefix);
+    frame_last.push_back(1'b1);
+    next_seq = (next_seq + 1) % 65536;
+
+    start = cycle;
+    while (sent.num() > 0 && cycle - start < 2000) @(posedge clk);
+    check(sent.num() == 0, $sformatf("%s: no status within 2000 cycles", directed_case));
+  endtask
+
+  // Adds stop one short of their VRF's reserve and leave the last shared
+  // entry, so each VRF still has an entry for a delete
+  task automatic directed_entries();
+    phase         = PHASE_DIRECTED;
+    stub_all_ok   = 1'b1;
+    take_percent  = 0;
+    directed_case = "LS-8";
+    take_want <= 1'b0;
+    @(posedge clk);
+    for (int add = 0; add < DELTA_RESERVED - 1; add++) send_alone(1'b0, 1, STS_OK);
+    for (int add = 0; add < DELTA_RESERVED - 1 + SHARED_ENTRIES - 1; add++) send_alone(1'b0, 0, STS_OK);
+    send_alone(1'b0, 0, STS_FULL);
+    send_alone(1'b0, 1, STS_FULL);
+    send_alone(1'b1, 0, STS_OK);
+    send_alone(1'b1, 1, STS_OK);
+    send_alone(1'b1, 0, STS_OK);
+    send_alone(1'b1, 1, STS_FULL);
+    check(int'(delta_regs_occupancy) == ENTRIES, "LS-8: buffer not full after the case");
+    stub_all_ok  = 1'b0;
+    take_percent = 30;
+    drain();
+  endtask
+
+  // A status source must not wait for ready before it asserts valid
+  task automatic directed_status_at_once();
+    l6_cmd_beat0_t head;
+    longint        start;
+    phase         = PHASE_DIRECTED;
+    directed_case = "malformed frame with sts_tready low";
+    hold_ready    = 1'b1;
+    repeat (4) @(posedge clk);
+    head                    = '0;
+    head.opcode             = 4'(0);
+    head.seq                = SEQ_W'(next_seq);
+    sent[next_seq]          = '{seq: next_seq, malformed: 1'b1, route: '0, sent_cycle: cycle};
+    directed_code[next_seq] = STS_MALFORMED;
+    frame_beats.push_back(CMD_DATA_W'(head));
+    frame_last.push_back(1'b0);
+    frame_beats.push_back('0);
+    frame_last.push_back(1'b1);
+    next_seq = (next_seq + 1) % 65536;
+    last_beat_cycle = -1;
+    start = cycle;
+    while (last_beat_cycle < 0 && cycle - start < 100) @(posedge clk);
+    while (!sts_tvalid && cycle - last_beat_cycle < STATUS_AT_ONCE) @(posedge clk);
+    check(sts_tvalid && last_beat_cycle >= 0, $sformatf(
+          "%s: no sts_tvalid within %0d cycles of the last beat", directed_case, STATUS_AT_ONCE));
+    hold_ready = 1'b0;
+    drain();
+  endtask
+
   initial begin
     void'($urandom(SEED));
     bases[0]                    = 128'h2001_0db8_0001_0000_0000_0000_0000_0000;
@@ -1133,6 +1275,10 @@ module tb
     merge_min                   = 10;
     merge_max                   = 60;
     last_retire_cycle           = -100;
+    last_beat_cycle             = -1;
+    hold_ready                  = 1'b0;
+    stub_all_ok                 = 1'b0;
+    directed_key                = 0;
     phase                       = PHASE_DONE;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1171,6 +1317,9 @@ module tb
     run_phase(PHASE_DISABLED, PHASE_CMDS / 4);
     drain();
     cfg_vrf_enable[NUM_VRF-1] = 1'b1;
+
+    directed_entries();
+    directed_status_at_once();
 
     $display("tb: %0d commands, statuses ok %0d quota %0d full %0d (decided %0d, queue %0d) malformed %0d",
              commands_sent, statuses[0], statuses[1], statuses[2], full_decided, full_queue, statuses[3]);
