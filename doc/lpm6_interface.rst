@@ -145,8 +145,8 @@ The top-level parameters are listed below with the values of the two sizes.
      - 2
      - VRFs present. VRF numbers from ``NUM_VRF`` to 15 are absent.
    * - ``CREDITS``
-     - 32
-     - 32
+     - 128
+     - 128
      - result credits of each port after reset
    * - ``POOL_SHIFT``
      - 0
@@ -171,6 +171,9 @@ Each port holds a result credit counter, set to ``CREDITS`` by reset. Accepting
 a request takes one credit and every cycle with ``lookup_credit_return`` high
 returns one. A port without credits is not served, so its queue fills and its
 ready falls. The client must never return more credits than it has taken.
+Because ``CREDITS`` is above L + 1, a port whose client returns each credit
+with its result is never held back by credits, and the shares of section 4.3
+follow the weights.
 
 4.2 Result rule
 ---------------
@@ -184,7 +187,7 @@ hop and length. Without a matching route the result is a miss, with
 absent, or disabled in VRF_ENABLE in its accept cycle, is a miss.
 
 The block obtains this result from three sources, each as it stood in cycle
-a: the longest pending delta entry of VRF v whose prefix contains A, the
+a: the longest delta entry of VRF v whose prefix contains A (section 5.6), the
 longest route in the trie that contains A, and the VRF's default route. The
 delta entry decides when it matched and the trie match is none or no longer
 than the entry. A matching delete (a *tombstone*) then returns its fallback
@@ -209,7 +212,7 @@ slots in proportion to their weights.
 The merge engine earns one pipeline slot every N cycles while it has work,
 where N is MERGE_SHARE. It has work while an access to a trie RAM waits in one
 of its request queues, not while it waits for its own read data, the allocator
-or the reclaim delay, so with an entry pending it can take fewer than one slot
+or the reclaim delay, so with an entry in merge it can take fewer than one slot
 in N. An earned slot is taken at the next lookup boundary, and a slot that no
 lookup can use goes to the merge engine when it has work. With every port
 saturated, lookups therefore keep at least (N−1)/N of the slots, which is 7/8
@@ -337,9 +340,24 @@ it is decided, and the next decision waits until the previous decided status
 has been transferred.
 
 A decided command is refused with code 2 (full) when it needs a new delta entry
-and none is available to its VRF, and with code 1 (quota) or 2 (full) by the
-memory check of section 7.3. A delete is never refused for quota. A refused
-command changes nothing. Every other decided command is answered ok.
+and none is available to its VRF (section 5.6), and with code 1 (quota) or 2
+(full) by the memory check of section 7.3. A delete is never refused for
+quota. A refused command changes nothing. Every other decided command is
+answered ok. A command that entered its queue while its VRF was enabled is
+decided by these rules even if VRF_ENABLE clears the VRF before the decision,
+and it commits when it is answered ok.
+
+The moment of a decision depends on the commands ahead of it and on when
+earlier statuses transfer. A testbench that does not model this timing must
+accept the following codes:
+
+* full for a full queue, only for a command that had at least 4 earlier
+  commands of its VRF without a transferred status at the last beat of its
+  frame,
+* for a decided command, the code that sections 5.6 and 7.3 give for the
+  delta entries, limits and page counts of any one cycle from the last beat
+  of its frame to its status. Retirements, reclaims and register writes in
+  that window can therefore change the expected code.
 
 Statuses of decided commands are sent in decision order. Immediate answers
 (malformed, and full for a full queue) are sent when they are made, so their
@@ -360,20 +378,50 @@ command stays uncommitted until its status transfers.
 5.6 Delta entries
 -----------------
 
-The delta buffer has 256 entries. Each present VRF has 8 reserved entries and
-the rest (256 − 8 × ``NUM_VRF``) are shared. A decided command on a key (vrf,
-prefix, len) that has a pending entry overwrites that entry. Otherwise it takes
-a new entry, first from its VRF's reserved entries. An add or modify is refused
-full if it would take the last entry available to its VRF, so a VRF can always
-delete. Entries leave the buffer when the merge engine retires them.
+The delta buffer has 256 entries. An entry is *pending* from the commit of its
+command until the merge engine takes it, and *in merge* from then until the
+merge engine retires it and it leaves the buffer. Lookups see an entry while it
+is pending or in merge, except that an entry in merge is ignored from the
+commit of a later entry of its key (vrf, prefix, len) on.
 
-When a command on a prefix P commits, each pending delete of the same VRF whose
-prefix lies strictly inside P has its fallback updated. An add or modify of P
-becomes the fallback when the delete has none or P is at least as long as the
-current fallback. A delete of P passes on its own fallback when P is the
-current fallback. This applies to deletes that the merge engine is working on
-as well as to waiting ones, and it keeps every delete's result equal to the
-rule of section 4.2 while later commands commit.
+A decided command on a key that has a pending entry overwrites that entry.
+Otherwise, also when the key's entry is in merge, it takes a new entry. Each
+present VRF has 8 reserved entries, and the rest (256 − 8 × ``NUM_VRF``) are
+shared. A new entry counts against the VRF's reserved entries or against the
+shared ones from its decision until it retires, or until its command is
+refused by the memory check. The rules below give where it counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Counts as reserved while the VRF's reserved entries in use are
+     - Otherwise counts as shared while the free shared entries are
+     - Otherwise
+   * - Delete
+     - fewer than 8
+     - at least 1
+     - refused full
+   * - Add or modify
+     - fewer than 7
+     - at least 2
+     - refused full
+
+Adds and modifies therefore never take a VRF's eighth reserved entry or the
+last shared entry. All 8 reserved entries of a VRF are in use only after a
+delete of that VRF took the eighth, so a delete is refused full only after an
+earlier delete of its own VRF, and only while no shared entry is free.
+
+DELTA_OCC counts every entry from the decision that takes it until it retires
+or its command is refused, so an entry whose status waits for ``sts_tready``
+is counted.
+
+When a command on a prefix P commits, each delete of the same VRF that is
+pending or in merge and whose prefix lies strictly inside P has its fallback
+updated. An add or modify of P becomes the fallback when the delete has none
+or P is at least as long as the current fallback. A delete of P passes on its
+own fallback when P is the current fallback. This keeps every delete's result
+equal to the rule of section 4.2 while later commands commit.
 
 6. Update Time
 ==============
@@ -387,17 +435,32 @@ merge makes travels on a merge slot, one access per trie RAM per slot, so the
 update time scales with MERGE_SHARE.
 
 A short entry rebuilds at most three nodes (its route node, a branch node and
-the parent it commits at) and rewrites the covers of the nodes directly below
-its route. At full lookup load, the time from the commit of a short entry to
-its retirement is at most
+the parent it commits at) and then rewrites the cover of every node directly
+below its route. The engine computes each new cover while it builds the route
+node, so a cover rewrite is a single write. A short add never borrows a merge
+reserve page, because its three nodes lie in three different stages and each
+fits the page that its hold gives it in that stage's pools. A delete copies at
+most one node (its route node, or the parent rebuilt without a pointer), and a
+step copies at most one segment, so each borrows at most one page.
 
-   T = S + ΣM + M\ :sub:`own`
+At full lookup load, the time from the commit of a short entry to its
+retirement is at most
 
-where S is the rest of one step of a long entry that is being merged, the sum
-runs over the short entries taken between the entry's last commit and its own
-take, and M is the merge time of one short entry. A step or merge that borrows
-a pool's merge reserve (section 7.4) adds the return R. The figures at
-MERGE_SHARE 8 are listed below.
+   T = S + M\ :sub:`rest` + ΣM + M\ :sub:`own` + ΣR
+
+where the terms are the following:
+
+* S is one whole step of a long entry, when a long entry is in merge. An entry
+  that commits during a round of short entries waits for the next round,
+  behind a whole step.
+* M\ :sub:`rest` is the rest of the short entry that is in merge at the
+  commit.
+* ΣM runs over the short entries taken after the commit and before the entry
+  itself, and M\ :sub:`own` is the entry's own merge.
+* ΣR adds R\ :sub:`d` for every delete among these entries that borrows a
+  reserve page, and R\ :sub:`s` when the step borrows one.
+
+The figures at MERGE_SHARE 8 are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -410,23 +473,35 @@ MERGE_SHARE 8 are listed below.
      - 162
      - at most 1,300
    * - M, a short entry with its route node, a branch node and a rebuilt
-       parent, two of them dense, walked through fifteen stages, and the
-       covers of 128 nodes below its route, two accesses each
-     - 300 + 256
-     - at most 4,600
-   * - R, return of a borrowed reserve page (three nodes copied back, then the
-       reclaim delay)
-     - 408
-     - at most 3,400
+       parent, two of them dense, walked through fifteen stages, and one
+       cover write for each of up to 128 nodes below its route
+     - 300 + 128
+     - at most 3,550
+   * - R\ :sub:`d`, return of a reserve page borrowed by a delete (one dense
+       node copied back, then up to two reclaim delays)
+     - 136
+     - at most 1,330
+   * - R\ :sub:`s`, return of a reserve page borrowed by a step (one segment
+       copied back, then the reclaim delays)
+     - 16
+     - at most 490
 
-At the sustained rate of one command every 4,000 cycles, at most the rest of
-one step and one earlier entry are ahead, so T ≤ 1,300 + 4,600 + 4,600 =
-10,500 cycles, within the 16,000-cycle figure of section 11. When one of the
-three terms returns a reserve page T is at most 13,900 cycles. When two or
-three do, the bound is 17,300 or 20,700 cycles and the 16,000-cycle figure is
-not guaranteed. A burst of commands in many VRFs at once queues, and the
-formula gives its bound (for example, 15 short entries ahead of the entry give
-at most 1,300 + 16 × 4,600 = 74,900 cycles).
+The engine keeps up with one command every 4,000 cycles as long as, over every
+run of consecutive commands, the merge times of their entries and of the steps
+taken between them add up to no more than 4,000 cycles a command. Short
+entries that borrow nothing (at most 3,550 cycles each) meet this condition.
+While it holds, at most the rest of one earlier entry and one step are ahead
+of an entry at its commit, so T ≤ 3,550 + 1,300 + 3,550 = 8,400 cycles. When
+the earlier entry and the entry itself are deletes that borrow and the step
+borrows as well, T ≤ 8,400 + 2 × 1,330 + 490 = 11,550 cycles. Both bounds are
+within the 16,000-cycle figure of section 11.
+
+A delete that borrows takes up to 4,880 cycles, so a run of such deletes does
+not keep up, and its entries queue like a burst. For a burst of commands in
+many VRFs the formula gives the bound. For example, 15 short entries that
+borrow nothing ahead of the entry give T ≤ 1,300 + 16 × 3,550 = 58,100 cycles.
+Such a burst exceeds the 16,000-cycle figure, which the block meets only at
+the sustained rate.
 
 7. Memory Quota
 ===============
@@ -496,14 +571,17 @@ Each VRF v has a minimum VRF_MIN[v] and a maximum VRF_MAX[v], each a fraction
 of every pool in steps of 1/256, where 256 is the whole pool and larger values
 act as 256. In pool k with N[k] pages they give
 
-   max[v][k] = ⌊VRF_MAX[v] × N[k] / 256⌋ and min[v][k] = ⌈VRF_MIN[v] × N[k] / 256⌉
+   max[v][k] = ⌊VRF_MAX[v] × N[k] / 256⌋ and min[v][k] = ⌊VRF_MIN[v] × (N[k] − r[k]) / 256⌋
 
-pages. A VRF's unmet minimum is unmet[v][k] = max(0, min[v][k] − owned[v][k]),
-where owned[v][k] is its usage in pool k.
+pages, where r[k] is 2 in LF1 (the merge reserve and the shared empty page)
+and 1 in every other pool (the merge reserve). The minimum is thus a fraction
+of the pages that VRFs can own. A VRF's unmet minimum is unmet[v][k] = max(0,
+min[v][k] − owned[v][k]), where owned[v][k] is its usage in pool k.
 
 An add or modify holds whole pages in every pool that its merge can grow, from
 its commit until its delta entry retires, unless it overwrites a pending entry
-which already holds pages. A delete that overwrites a pending add keeps that
+which already holds pages. A command on a key whose entry is in merge takes a
+new entry and its own hold. A delete that overwrites a pending add keeps that
 add's hold until the entry retires. Deletes and commands on the default route
 take no hold of their own. The hold h[k] depends on the
 prefix length and the stage s = ⌈len/8⌉ − 1 of a length above 16, as listed
@@ -542,17 +620,27 @@ For example, a /64 (s = 7) holds one page in LF1 and one in each of C\
 
 The memory check of an add or modify of VRF v with hold h uses every pool k in
 which h[k] is not zero. There it uses the pages that each VRF u owns
-(owned[u][k]) and holds (held[u][k]), and the free pages F[k] of the pool
-(POOL_FREE). held′ is held with h[k] added for v. The command is
+(owned[u][k]) and holds (held[u][k]), and the free pages F[k] of the pool.
+F[k] is POOL_FREE with the merge reserve page counted as free while it is
+lent. held′ is held with h[k] added for v. The command is
 
-* refused with quota when, in some such pool,
+* refused with quota when, in some such pool, owned[v][k] + h[k] > max[v][k],
+* otherwise refused with full when, in some such pool,
   owned[v][k] + held[v][k] + h[k] > max[v][k],
 * otherwise refused with full when, in some such pool,
   F[k] < 1 + Σ over present VRFs u of max(held′[u][k], unmet[u][k]),
 * otherwise answered ok, and held[v][k] grows by h[k] in every pool.
 
-The one page in the full rule is the pool's merge reserve. Limits and enables
-are sampled when the command is decided.
+Quota tells the client that the VRF's own pages leave no room. The second rule
+answers full instead when the excess comes from the holds of the VRF's pending
+entries and entries in merge, which are released when they retire. The one
+page in the last rule is the pool's merge reserve. The limits are sampled when
+the command is decided.
+
+A route longer than /16 holds a page in LF\ :sub:`2`, which has 32 pages in
+the full build and 16 in the reduced one. A VRF can therefore hold such a
+route only with VRF_MAX of at least 8 in the full build and 16 in the reduced
+build.
 
 7.4 Reserve and release
 -----------------------
@@ -561,14 +649,22 @@ While the merge engine works on an entry, every fresh page that it takes for
 the entry comes out of that entry's hold, so owned plus held pages never grow
 through a merge. A page of the VRF that comes back whole while the entry is
 merged returns to the entry's hold, up to the hold's first size. An add that
-retires while a long add of its VRF is being merged passes its unused hold on
+retires while a long add of its VRF is in merge passes its unused hold on
 to that add, up to the same limit. The rest of the hold is released when the
 entry retires. A merge step of a delete, or of an entry whose hold in a pool is
 used up, borrows the pool's reserve page when its copy does not fit in the
-VRF's own pages, and gives it back before the step ends. The reserve page
-counts as free while it is not lent, so POOL_FREE is one page lower during such
-a step. A block that a merge frees returns to its pool only after the reclaim
-delay of L + 8 = 118 cycles from the slot that made it unreachable.
+VRF's own pages, and gives it back before the step ends. POOL_FREE counts the
+reserve page only while it is not lent, so it is one page lower during such a
+step. A lent page counts neither in the borrowing VRF's POOL_OWNED nor against
+its maximum. If the VRF frees a whole page of its own while the reserve is lent,
+that page becomes the reserve and the lent page joins the VRF, so its owned
+pages do not change. The memory check counts the lent page as free, because
+it is back before any later entry is merged.
+
+A block that a merge frees returns to its pool only after the reclaim delay of
+L + 8 = 118 cycles from the slot that made it unreachable. A page that the
+block leaves whole leaves its VRF's owned pages at that point, not at the
+commit.
 
 7.5 Guarantees
 --------------
@@ -576,12 +672,23 @@ delay of L + 8 = 118 cycles from the slot that made it unreachable.
 A VRF's usage never exceeds the maximum that was in effect when its holds were
 granted. Lowering a maximum below a VRF's usage removes nothing and refuses
 that VRF's adds with quota until usage falls. A VRF can fall below its own
-minimum through its own churn, but never loses it to another VRF. If the
-minimums of the present VRFs add up to more than a pool, adds that need that
-pool are refused full. Holds are pessimistic while many adds of one VRF are
-pending, so a client must treat full as a legal answer and send the command
-again later. A delete is never refused for memory, an entry that was answered
-ok never waits for memory, and every such entry retires.
+minimum through its own churn, but never loses it to another VRF.
+
+The memory check keeps F[k] ≥ 1 + Σ\ :sub:`u` max(held[u][k], unmet[u][k]) in
+every pool from reset on. Every grant is checked against it, and no page taken
+under a hold, lent reserve page, freed page or released hold can break it.
+Only raising a VRF_MIN can, when the pages it asks for are already owned or
+held by other VRFs. While it holds, an add or modify that keeps its VRF within
+its minimum and its maximum (owned + held + h at most min and at most max in
+every pool where h is not zero) is never refused full. Minimums that sum to
+256 or less, written before the adds that use the pools (for example after
+reset), therefore never lock out an add within a minimum. If the minimums sum
+to more than 256, adds that need a pool can be refused full.
+
+Holds are pessimistic while many adds of one VRF are pending or in merge, so a
+client must treat full as a legal answer and send the command again later. A
+delete is never refused for memory, an entry that was answered ok never waits
+for memory, and every such entry retires.
 
 Once every delta entry has retired and the reclaim delay has passed, in every
 pool the owned pages of all VRFs plus POOL_FREE equal the pool's pages (less
@@ -600,19 +707,19 @@ below.
      - Outcome
    * - Two commands on one key, both ok
      - The later commit wins for every lookup accepted after it.
-   * - A command on a key whose earlier entry is being merged
+   * - A command on a key whose earlier entry is in merge
      - A new entry is taken. The old entry is ignored by lookups from the new
        commit on, finishes its merge and retires before the new one is merged.
-   * - A command commits while a delete inside its prefix is pending or being
-       merged
+   * - A command commits while a delete inside its prefix is pending or in
+       merge
      - The delete's fallback follows section 5.6.
-   * - A command while a long entry is being merged
+   * - A command while a long entry is in merge
      - The long entry is merged one group at a time (section 6). An entry
        committed, or locked by a decision, at the moment a round of short
        entries starts waits for the next round. A second long entry waits
        until the first retires. Results follow section 4.2 throughout.
-   * - A command on the key of a long entry that is being merged
-     - As for any entry being merged: a new entry is taken, and the long entry
+   * - A command on the key of a long entry that is in merge
+     - As for any entry in merge: a new entry is taken, and the long entry
        finishes every step and retires before the new one is merged.
    * - Lookup in the commit cycle
      - A lookup accepted in cycle c does not see a command committed in cycle
@@ -635,7 +742,7 @@ below.
        or neither.
    * - Lookup while covers below a route are rewritten after its commit
      - No effect on results. Until its cover is rewritten, a lookup through the
-       node meets the route's pending delta entry, which decides.
+       node meets the route's delta entry, which decides.
    * - Lookup while a block is freed
      - The block is reused only after the reclaim delay, so every lookup that
        could reach it has left the pipeline.
@@ -648,7 +755,8 @@ below.
    * - A delete overwrites a pending add of its key
      - The entry becomes a tombstone and keeps the add's hold until it
        retires. A later add on the key then takes no new hold.
-   * - VRF_MIN or VRF_MAX written while adds of the VRF are pending
+   * - VRF_MIN or VRF_MAX written while adds of the VRF are pending or in
+       merge
      - Holds already granted stay. Decisions after the write's access phase
        use the new value.
    * - POOL_FREE, POOL_OWNED or POOL_HELD read while a merge takes or frees
@@ -666,9 +774,11 @@ below.
    * - Register write while lookups or commands flow
      - Takes effect for lookups accepted, and commands checked or decided, in
        the cycles after the write's access phase. Holds already granted stay.
-   * - VRF disabled while its entries are pending
-     - Its lookups miss and its commands are malformed from the next cycle.
-       Pending entries are still merged and retire.
+   * - VRF disabled while its commands are queued or its entries are pending
+       or in merge
+     - Its lookups miss and its frames that end from the next cycle on are
+       malformed. Commands already queued are decided as usual (section 5.4),
+       and its entries are still merged and retire.
    * - Ports competing for a slot
      - Section 4.3. The order between ports is free within its rules.
 
@@ -690,7 +800,8 @@ illegal value, judged on the field after the byte strobes are applied. The
 illegal values are MERGE_SHARE below 2, a PORT_WEIGHT of 0, and a POOL_SELECT
 with a pool above 28 or an absent VRF. Reserved bits read 0. Registers can be
 accessed from the first cycle after the core leaves reset, before
-initialization has finished.
+initialization has finished. Until STATUS[0] is set, POOL_FREE, POOL_OWNED and
+POOL_HELD read their reset values.
 
 Counters are 32 bits wide and wrap. Any write to a counter clears it, whatever
 its byte strobes, and an event in the same cycle as the clearing write is lost.
@@ -780,7 +891,7 @@ number. Offsets of absent VRFs are unmapped.
      - VRF_ROUTES[v]
      - RO
      - 0
-     - [16:0] routes of the VRF in the trie and its default route, counted
+     - [17:0] routes of the VRF in the trie and its default route, counted
        when their entries retire
    * - 0x0500 + 8p
      - LOOKUPS[p]
@@ -821,7 +932,7 @@ number. Offsets of absent VRFs are unmapped.
      - DELTA_OCC
      - RO
      - 0
-     - [8:0] delta entries in use
+     - [8:0] delta entries in use (section 5.6)
    * - 0x0558
      - DELTA_PEAK
      - RW
