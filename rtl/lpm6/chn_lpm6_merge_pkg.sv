@@ -1,0 +1,188 @@
+// =============================================================================
+// chn_lpm6_merge_pkg.sv : IPv6 merge engine internal types
+// =============================================================================
+
+package chn_lpm6_merge_pkg;
+
+  import chn_pkg::*;
+  import chn_lpm6_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned M6_POSITIONS = 256;
+  localparam int unsigned M6_GROUP_POSITIONS = 64;
+  localparam int unsigned M6_BUF_WORDS = M6_POSITIONS / L6_LEAVES_PER_WORD;
+  localparam int unsigned M6_BUF_ADDR_W = $clog2(M6_BUF_WORDS);
+  localparam int unsigned M6_COUNT_W = $clog2(M6_POSITIONS + 1);
+  localparam int unsigned M6_COUNT_GROUPS = M6_POSITIONS / CODEWORD_W;
+  localparam int unsigned M6_DENSE_WORDS = 4;
+  localparam int unsigned M6_QUEUE_DEPTH = 2;
+  localparam int unsigned M6_QUEUE_COUNT_W = $clog2(M6_QUEUE_DEPTH + 1);
+  localparam int unsigned M6_COVER_DEPTH = 256;
+  localparam int unsigned M6_FREE_SLOTS = 8;
+  localparam int unsigned M6_LEAF_WORD_W = L6_LEAF_W * L6_LEAVES_PER_WORD;  // 96
+  localparam int unsigned M6_PATH_DEPTH = 3;
+
+  localparam int unsigned M6_CLASS_SPARSE = 0;
+  localparam int unsigned M6_CLASS_DENSE = 2;
+
+  // Cycles after a token grant until it has passed the default route RAM
+  localparam int unsigned M6_TOKEN_FLIGHT = L6_LATENCY + 4;
+  localparam int unsigned M6_FLIGHT_W = $clog2(M6_TOKEN_FLIGHT + 1);
+
+  // ===========================================================================
+  // Builder
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    M6_RULE_NONE   = 2'd0,
+    M6_RULE_ADD    = 2'd1,
+    M6_RULE_DELETE = 2'd2
+  } m6_rule_e;
+
+  typedef struct packed {
+    m6_rule_e               rule;
+    logic                   empty_node;
+    logic [HEAD_W-1:0]      last_position;
+    logic [HEAD_W-1:0]      range_low;
+    logic [HEAD_W-1:0]      range_high;
+    logic [L6_LEN_W-1:0]    level_top;
+    logic [L6_LEN_W-1:0]    route_len;
+    l6_leaf_t               new_leaf;
+    logic [1:0]             set_valid;
+    logic [1:0][HEAD_W-1:0] set_position;
+    l6_leaf_t [1:0]         set_leaf;
+  } m6_build_cfg_t;
+
+  typedef struct packed {
+    logic                  changed;
+    logic                  occupied;
+    logic                  routes;
+    logic [1:0]            pointers;
+    logic                  present;
+    logic                  pointer_in_range;
+    logic [M6_COUNT_W-1:0] count;
+    l6_leaf_t              pointer_leaf;
+  } m6_build_result_t;
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  // One node on the walk and the leaf word that holds its path leaf
+  typedef struct packed {
+    logic [L6_STAGE_W-1:0]  stage;
+    logic [POOL_ADDR_W-1:0] addr;
+    logic                   dense;
+    l6_cover_word_t         cover_word;
+    logic [POOL_ADDR_W-1:0] leaf_addr;
+    logic [1:0]             leaf_lane;
+    l6_leaf_word_t          leaf_word;
+  } m6_path_node_t;
+
+  // Write of a node or a commit, handed to the store
+  typedef enum logic [1:0] {
+    M6_STORE_GROUP  = 2'd0,
+    M6_STORE_CHUNK  = 2'd1,
+    M6_STORE_COMMIT = 2'd2
+  } m6_store_e;
+
+  typedef struct packed {
+    logic                     write;
+    l6_ram_t                  ram;
+    logic [POOL_ADDR_W-1:0]   addr;
+    logic [L6_RAM_DATA_W-1:0] data;
+  } m6_access_t;
+
+  typedef struct packed {
+    m6_store_e             kind;
+    logic [L6_STAGE_W-1:0] stage;
+    l6_cover_word_t        cover_word;
+    m6_access_t            commit;
+    logic                  commit_cover_valid;
+    m6_access_t            commit_cover;
+  } m6_store_cmd_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic l6_leaf_t m6_route_leaf(input l6_route_t route);
+    l6_leaf_t leaf;
+    leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
+    leaf.data = route.valid ? {route.len, route.nh} : '0;
+    return leaf;
+  endfunction
+
+  function automatic l6_route_t m6_leaf_route(input l6_leaf_t leaf);
+    l6_route_t route;
+    route.valid = leaf.kind == LEAF_ROUTE;
+    route.len   = route.valid ? leaf.data[NH_W+:L6_LEN_W] : '0;
+    route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
+    return route;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic l6_pointer_t m6_leaf_pointer(input l6_leaf_t leaf);
+    return l6_pointer_t'(leaf.data);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic l6_leaf_t m6_pointer_leaf(input logic [L6_STAGE_W-1:0] stage, input logic [POOL_ADDR_W-1:0] addr,
+                                               input logic dense);
+    l6_leaf_t    leaf;
+    l6_pointer_t pointer;
+    pointer.stage    = stage;
+    pointer.reserved = '0;
+    pointer.addr     = addr;
+    leaf.kind        = dense ? LEAF_DENSE_PTR : LEAF_SPARSE_PTR;
+    leaf.data        = pointer;
+    return leaf;
+  endfunction
+
+  // Position of an address in a node of the stage: addr[117:112] in a group,
+  // byte k at chunk stage k
+  function automatic logic [HEAD_W-1:0] m6_position(input logic [L6_ADDR_W-1:0] addr,
+                                                    input logic [L6_STAGE_W-1:0] stage);
+    if (stage <= L6_STAGE_W'(1)) begin
+      return HEAD_W'(addr[117:112]);
+    end
+    return addr[L6_ADDR_W-1-8*stage-:8];
+  endfunction
+
+  // Path of a chunk at the stage: the address bits above its byte, left-aligned
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [L6_PATH_W-1:0] m6_path(input logic [L6_ADDR_W-1:0] addr,
+                                                   input logic [L6_STAGE_W-1:0] stage);
+    logic [L6_PATH_W-1:0] mask;
+    mask = ~({L6_PATH_W{1'b1}} >> (8 * stage));
+    return addr[L6_ADDR_W-1-:L6_PATH_W] & mask;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Longest length a stage holds
+  function automatic logic [L6_LEN_W-1:0] m6_level_top(input logic [L6_STAGE_W-1:0] stage);
+    return (stage <= L6_STAGE_W'(1)) ? L6_LEN_W'(16) : L6_LEN_W'({stage, 3'b000} + 8'd8);
+  endfunction
+
+  // Size class of a segment of count leaves
+  function automatic logic [CLASS_W-1:0] m6_segment_class(input logic [M6_COUNT_W-1:0] count);
+    logic [M6_COUNT_W-1:0] words_minus_one;
+    logic [   CLASS_W-1:0] size_class;
+    words_minus_one = ((count + M6_COUNT_W'(3)) >> 2) - M6_COUNT_W'(1);
+    size_class      = '0;
+    for (int unsigned bit_index = 0; bit_index < M6_COUNT_W; bit_index++) begin
+      if (words_minus_one[bit_index]) begin
+        size_class = CLASS_W'(bit_index + 1);
+      end
+    end
+    return size_class;
+  endfunction
+
+  function automatic logic [M6_COUNT_W-1:0] m6_segment_words(input logic [M6_COUNT_W-1:0] count);
+    return (count + M6_COUNT_W'(3)) >> 2;
+  endfunction
+
+endpackage
