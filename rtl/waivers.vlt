@@ -16,3 +16,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ecmp/chn_ecmp_pkg.sv"
 // The group range check compares only the select bits above the group number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*next_hop*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*group_base*"
+
+// The IPv6 package serves all lpm6 units and their testbenches, so each unit leaves some constants unread
+lint_off -rule UNUSEDPARAM -file "*rtl/lpm6/chn_lpm6_pkg.sv"
+
+// The IPv6 merge engine reuses the IPv4 merge package only for its decode and format units
+lint_off -rule UNUSEDPARAM -file "*rtl/merge/chn_merge_pkg.sv"

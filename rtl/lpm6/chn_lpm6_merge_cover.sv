@@ -1,0 +1,165 @@
+// =============================================================================
+// chn_lpm6_merge_cover.sv : cover rewrite of the nodes below a route
+// =============================================================================
+
+module chn_lpm6_merge_cover
+  import chn_pkg::*;
+  import chn_lpm6_pkg::*;
+  import chn_lpm6_merge_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Rule of the running entry
+    input logic                     seq_cover_delete,
+    input logic      [L6_LEN_W-1:0] seq_cover_len,
+    input l6_route_t                seq_cover_route,
+    input logic                     seq_cover_start,
+
+    // Pointers in range from the builder
+    input logic     build_cover_push_valid,
+    input l6_leaf_t build_cover_push_leaf,
+
+    // Request queues and read data
+    output logic                                                cover_ramq_push_valid,
+    output m6_access_t                                          cover_ramq_push,
+    input  logic        [L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_cover_count,
+    input  l6_ram_rsp_t [L6_NUM_RAMS-1:0]                       ram_merge_rsp,
+
+    output logic cover_seq_busy,
+    output logic cover_seq_present
+);
+
+  localparam int unsigned ITEM_W = L6_STAGE_W + POOL_ADDR_W;
+
+  // ===========================================================================
+  // Pointer queue
+  // ===========================================================================
+
+  logic                     item_valid;
+  logic                     item_pop;
+  logic        [ITEM_W-1:0] item_data;
+  // verilator lint_off UNUSEDSIGNAL
+  l6_pointer_t              push_pointer;
+  logic                     items_ready;
+  logic        [       8:0] items_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign push_pointer = m6_leaf_pointer(build_cover_push_leaf);
+
+  chn_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(M6_COVER_DEPTH)
+  ) u_items (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(build_cover_push_valid),
+      .push_ready(items_ready),
+      .push_data ({push_pointer.stage, push_pointer.addr}),
+      .pop_valid (item_valid),
+      .pop_ready (item_pop),
+      .pop_data  (item_data),
+      .count     (items_count)
+  );
+
+  // ===========================================================================
+  // Read, rule and write of one cover at a time
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_WAIT,
+    ST_WRITE
+  } state_e;
+
+  state_e                           state_q;
+  logic                             running_q;
+  logic           [ L6_STAGE_W-1:0] stage_q;
+  logic           [POOL_ADDR_W-1:0] addr_q;
+  l6_cover_word_t                   word_q;
+  l6_ram_t                          ram;
+  logic                             room;
+  l6_cover_word_t                   read_word;
+  l6_cover_word_t                   rule_word;
+  logic                             rule_match;
+
+  assign ram        = l6_ram_cover(32'(stage_q));
+  assign room       = ramq_cover_count[ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
+  assign read_word  = l6_cover_word_t'(ram_merge_rsp[ram].rdata[L6_COVER_W-1:0]);
+  assign item_pop   = (state_q == ST_IDLE) && running_q && item_valid;
+
+  assign rule_match = read_word.cover_route.valid && (read_word.cover_route.len == seq_cover_len);
+
+  always_comb begin
+    rule_word = read_word;
+    if (seq_cover_delete) begin
+      if (rule_match) begin
+        rule_word.cover_route = seq_cover_route;
+      end
+    end else if (!read_word.cover_route.valid || (read_word.cover_route.len <= seq_cover_len)) begin
+      rule_word.cover_route = seq_cover_route;
+    end
+  end
+
+  always_comb begin
+    cover_ramq_push_valid = 1'b0;
+    cover_ramq_push       = '0;
+    if ((state_q == ST_READ) && room) begin
+      cover_ramq_push_valid = 1'b1;
+      cover_ramq_push       = '{write: 1'b0, ram: ram, addr: addr_q, data: '0};
+    end else if ((state_q == ST_WRITE) && room) begin
+      cover_ramq_push_valid = 1'b1;
+      cover_ramq_push       = '{write: 1'b1, ram: ram, addr: addr_q, data: L6_RAM_DATA_W'(word_q)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= ST_IDLE;
+      running_q         <= 1'b0;
+      stage_q           <= L6_STAGE_W'(L6_FIRST_CHUNK);
+      addr_q            <= '0;
+      word_q            <= '0;
+      cover_seq_present <= 1'b0;
+    end else begin
+      if (seq_cover_start) begin
+        running_q         <= 1'b1;
+        cover_seq_present <= 1'b0;
+      end
+      case (state_q)
+        ST_IDLE: begin
+          if (item_pop) begin
+            {stage_q, addr_q} <= item_data;
+            state_q           <= ST_READ;
+          end else if (running_q && !seq_cover_start) begin
+            running_q <= 1'b0;
+          end
+        end
+        ST_READ: begin
+          if (room) begin
+            state_q <= ST_WAIT;
+          end
+        end
+        ST_WAIT: begin
+          if (ram_merge_rsp[ram].valid) begin
+            word_q <= rule_word;
+            if (rule_match) begin
+              cover_seq_present <= 1'b1;
+            end
+            state_q <= (rule_word != read_word) ? ST_WRITE : ST_IDLE;
+          end
+        end
+        ST_WRITE: begin
+          if (room) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign cover_seq_busy = running_q || (state_q != ST_IDLE);
+
+endmodule
