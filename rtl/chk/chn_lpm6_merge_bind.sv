@@ -1,0 +1,31 @@
+// =============================================================================
+// chn_lpm6_merge_bind.sv : binds the IPv6 merge engine checker
+// =============================================================================
+
+bind chn_lpm6_merge chn_lpm6_merge_chk u_lpm6_merge_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .delta_merge_valid     (delta_merge_valid),
+    .merge_delta_take      (merge_delta_take),
+    .merge_delta_retire    (merge_delta_retire),
+    .merge_regs_done       (merge_regs_done),
+    .busy                  (busy_q),
+    .ramq_idle             (ramq_idle),
+    .ramq_count            (ramq_count),
+    .token_quiet           (token_quiet),
+    .fe_merge_grant        (fe_merge_grant),
+    .merge_fe_want         (merge_fe_want),
+    .commit_push           (u_store.commit_push),
+    .store_push_valid      (store_ramq_push_valid),
+    .store_push            (store_ramq_push),
+    .seq_push_valid        (seq_ramq_push_valid),
+    .seq_push              (seq_ramq_push),
+    .cover_push_valid      (cover_ramq_push_valid),
+    .cover_push            (cover_ramq_push),
+    .merge_alloc_req_valid (merge_alloc_req_valid),
+    .alloc_merge_req_ready (alloc_merge_req_ready),
+    .merge_alloc_req       (merge_alloc_req),
+    .merge_alloc_free_valid(merge_alloc_free_valid),
+    .alloc_merge_free_ready(alloc_merge_free_ready),
+    .merge_alloc_free      (merge_alloc_free)
+);

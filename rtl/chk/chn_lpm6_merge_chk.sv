@@ -1,0 +1,124 @@
+// =============================================================================
+// chn_lpm6_merge_chk.sv : IPv6 merge engine commit and queue assertions
+// =============================================================================
+
+module chn_lpm6_merge_chk
+  import chn_pkg::*;
+  import chn_lpm6_pkg::*;
+  import chn_lpm6_merge_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic delta_merge_valid,
+    input logic merge_delta_take,
+    input logic merge_delta_retire,
+    input logic merge_regs_done,
+    input logic busy,
+
+    input logic                                               ramq_idle,
+    input logic       [L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_count,
+    input logic                                               token_quiet,
+    input logic                                               fe_merge_grant,
+    input logic                                               merge_fe_want,
+    input logic                                               commit_push,
+    input logic       [            1:0]                       store_push_valid,
+    input m6_access_t [            1:0]                       store_push,
+    input logic                                               seq_push_valid,
+    // Only the RAM number of these pushes is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input m6_access_t                                         seq_push,
+    input logic                                               cover_push_valid,
+    input m6_access_t                                         cover_push,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic          merge_alloc_req_valid,
+    input logic          alloc_merge_req_ready,
+    input l6_alloc_req_t merge_alloc_req,
+    input logic          merge_alloc_free_valid,
+    input logic          alloc_merge_free_ready,
+    input l6_free_req_t  merge_alloc_free
+);
+
+  // Assertions are disabled by the unit's asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ===========================================================================
+  // Commits
+  // ===========================================================================
+
+  // A commit leaves only once every earlier write has been performed, so one
+  // token carries one commit and nothing queued before it
+  a_commit_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> ramq_idle);
+
+  // The cover of a node that changes parent goes with its commit, to a later
+  // stage, while no token is in flight, so the next token performs both
+  a_cover_with_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) store_push_valid[1] |-> commit_push && token_quiet);
+
+  a_cover_after_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   store_push_valid[1] |-> store_push[1].write && (store_push[1].ram > store_push[0].ram));
+
+  a_commit_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> store_push[0].write);
+
+  // ===========================================================================
+  // Frees and retirement
+  // ===========================================================================
+
+  // A replaced block is freed only after the commit that unlinks it has been
+  // performed
+  a_free_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_alloc_free_valid |-> ramq_idle);
+
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_alloc_free_valid && !alloc_merge_free_ready |=> merge_alloc_free_valid && $stable(
+      merge_alloc_free
+  ));
+
+  a_retire_after_tokens :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_retire |-> ramq_idle && busy);
+
+  a_done_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_regs_done == merge_delta_retire);
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid && !busy);
+
+  // ===========================================================================
+  // Queues and tokens
+  // ===========================================================================
+
+  // The sources take turns on the queues and never push into a full one
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {seq_push_valid, cover_push_valid, store_push_valid[0]}
+  ));
+
+  a_seq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_push_valid |-> ramq_count[seq_push.ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH));
+
+  a_cover_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cover_push_valid |-> ramq_count[cover_push.ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH));
+
+  a_store_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   store_push_valid[0] |-> ramq_count[store_push[0].ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH));
+
+  a_grant_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |-> merge_fe_want);
+
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
+      merge_alloc_req
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
