@@ -1,0 +1,641 @@
+// =============================================================================
+// tb_lpm6_merge.sv : IPv6 merge engine unit testbench
+// =============================================================================
+
+module tb;
+  import chn_pkg::*;
+  import chn_lpm6_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned NUM_VRF = 2;
+  localparam int unsigned MERGE_WATCHDOG = 400_000;
+  localparam int unsigned ALLOC_LATENCY = 3;
+  localparam int unsigned RANDOM_OPS = 150;
+  localparam int unsigned RANDOM_PROBES = 24;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  logic                               merge_fe_want;
+  logic                               fe_merge_grant;
+  logic                               delta_merge_valid;
+  logic            [ DELTA_IDX_W-1:0] delta_merge_idx;
+  l6_delta_route_t                    delta_merge_route;
+  logic                               delta_merge_charged;
+  logic                               merge_delta_take;
+  logic                               merge_delta_retire;
+  logic            [ DELTA_IDX_W-1:0] merge_delta_retire_idx;
+  logic                               merge_delta_round_start;
+  logic                               merge_delta_long_held;
+  l6_ram_req_t     [ L6_NUM_RAMS-1:0] merge_ram_req;
+  logic            [ L6_NUM_RAMS-1:0] ram_merge_pop;
+  l6_ram_rsp_t     [ L6_NUM_RAMS-1:0] ram_merge_rsp;
+  logic                               merge_alloc_req_valid;
+  logic                               alloc_merge_req_ready;
+  l6_alloc_req_t                      merge_alloc_req;
+  logic                               alloc_merge_rsp_valid;
+  logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
+  logic                               merge_alloc_free_valid;
+  l6_free_req_t                       merge_alloc_free;
+  logic                               merge_alloc_release_valid;
+  logic            [       VRF_W-1:0] merge_alloc_release_vrf;
+  l6_pool_pages_t                     merge_alloc_release_pages;
+  logic            [L6_NUM_POOLS-1:0] merge_alloc_credit_valid;
+  logic            [       VRF_W-1:0] merge_alloc_credit_vrf;
+  logic                               merge_regs_done;
+  logic                               merge_regs_route_valid;
+  logic            [       VRF_W-1:0] merge_regs_route_vrf;
+  logic                               merge_regs_route_add;
+
+  chn_lpm6_merge #(
+      .NUM_VRF   (NUM_VRF),
+      .POOL_SHIFT(4)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .init_done                (1'b1),
+      .merge_fe_want            (merge_fe_want),
+      .fe_merge_grant           (fe_merge_grant),
+      .delta_merge_valid        (delta_merge_valid),
+      .delta_merge_idx          (delta_merge_idx),
+      .delta_merge_route        (delta_merge_route),
+      .delta_merge_charged      (delta_merge_charged),
+      .merge_delta_take         (merge_delta_take),
+      .merge_delta_retire       (merge_delta_retire),
+      .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (1'b0),
+      .merge_ram_req            (merge_ram_req),
+      .ram_merge_pop            (ram_merge_pop),
+      .ram_merge_rsp            (ram_merge_rsp),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (1'b0),
+      .alloc_merge_rsp_lent     (1'b0),
+      .alloc_merge_lent         ('0),
+      .alloc_merge_quiet        (1'b1),
+      .alloc_merge_credit       ('0),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (1'b1),
+      .merge_alloc_free         (merge_alloc_free),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .merge_regs_done          (merge_regs_done),
+      .merge_regs_route_valid   (merge_regs_route_valid),
+      .merge_regs_route_vrf     (merge_regs_route_vrf),
+      .merge_regs_route_add     (merge_regs_route_add)
+  );
+
+  // ===========================================================================
+  // Trie RAMs and merge tokens
+  // ===========================================================================
+
+  bit          [L6_RAM_DATA_W-1:0] mem             [L6_NUM_RAMS] [int unsigned];
+  int unsigned                     now = 0;
+  int unsigned                     token_issue     [          $];
+  int unsigned                     token_gap = 8;
+  int unsigned                     token_wait = 0;
+  int unsigned                     token_count = 0;
+  int                              errors = 0;
+
+  // Cycle after acceptance at which a token reaches each RAM
+  function automatic int unsigned ram_cycle(input int unsigned ram);
+    int unsigned stage;
+    if (ram == L6_RAM_G1) return 1;
+    if (ram == L6_RAM_LF1) return 5;
+    if (ram == L6_RAM_DEF) return L6_CYC_RESOLVE;
+    stage = (ram + 4) / 3;
+    return (((ram + 4) % 3) == 2) ? 12 + 7 * (stage - 2) : 8 + 7 * (stage - 2);
+  endfunction
+
+  function automatic bit [L6_RAM_DATA_W-1:0] read_ram(input int unsigned ram, input int unsigned addr);
+    return mem[ram].exists(addr) ? mem[ram][addr] : '0;
+  endfunction
+
+  // Pops are decided mid-cycle, from the queue heads the design shows
+  always @(negedge clk) begin
+    ram_merge_pop = '0;
+    foreach (token_issue[i]) begin
+      for (int unsigned r = 0; r < L6_NUM_RAMS; r++) begin
+        if ((now - token_issue[i] == ram_cycle(r)) && merge_ram_req[r].valid) begin
+          ram_merge_pop[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fe_merge_grant = merge_fe_want && (token_wait == 0);
+
+  typedef struct {
+    int unsigned            due;
+    int unsigned            ram;
+    bit [L6_RAM_DATA_W-1:0] data;
+  } response_t;
+
+  response_t responses[$];
+
+  always @(posedge clk) begin
+    for (int unsigned r = 0; r < L6_NUM_RAMS; r++) begin
+      if (ram_merge_pop[r]) begin
+        if (merge_ram_req[r].write) begin
+          mem[r][merge_ram_req[r].addr] = merge_ram_req[r].wdata;
+        end else begin
+          responses.push_back('{due: now + 2, ram: r, data: read_ram(r, merge_ram_req[r].addr)});
+        end
+      end
+    end
+    ram_merge_rsp <= '0;
+    for (int i = responses.size() - 1; i >= 0; i--) begin
+      if (responses[i].due == now + 1) begin
+        ram_merge_rsp[responses[i].ram] <= '{valid: 1'b1, rdata: responses[i].data};
+        responses.delete(i);
+      end
+    end
+    if (fe_merge_grant) begin
+      token_issue.push_back(now + 1);
+      token_count++;
+      token_wait = token_gap - 1;
+    end else if (token_wait != 0) begin
+      token_wait--;
+    end
+    while ((token_issue.size() != 0) && (now > token_issue[0] + L6_CYC_RESOLVE + 2)) begin
+      void'(token_issue.pop_front());
+    end
+    now++;
+  end
+
+  // ===========================================================================
+  // Allocator model
+  // ===========================================================================
+
+  int unsigned alloc_next     [L6_NUM_POOLS];
+  bit          freed          [L6_NUM_POOLS] [int unsigned];
+  int unsigned alloc_due = 0;
+  bit          alloc_busy = 0;
+  int unsigned alloc_addr;
+
+  assign alloc_merge_req_ready = !alloc_busy;
+
+  always @(posedge clk) begin
+    alloc_merge_rsp_valid <= 1'b0;
+    if (merge_alloc_req_valid && alloc_merge_req_ready) begin
+      int unsigned size;
+      size = 1 << merge_alloc_req.size_class;
+      alloc_addr = (alloc_next[merge_alloc_req.pool] + size - 1) & ~(size - 1);
+      alloc_next[merge_alloc_req.pool] = alloc_addr + size;
+      if (alloc_next[merge_alloc_req.pool] > 65536) begin
+        $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
+        errors++;
+      end
+      alloc_busy = 1;
+      alloc_due  = now + ALLOC_LATENCY;
+    end
+    if (alloc_busy && (now == alloc_due)) begin
+      alloc_merge_rsp_valid <= 1'b1;
+      alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
+      alloc_busy = 0;
+    end
+    if (merge_alloc_free_valid) begin
+      if (freed[merge_alloc_free.pool].exists(merge_alloc_free.addr)) begin
+        $error("block %0d of pool %0d freed twice", merge_alloc_free.addr, merge_alloc_free.pool);
+        errors++;
+      end
+      freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
+    end
+  end
+
+  // ===========================================================================
+  // Reference routes and the trie read back
+  // ===========================================================================
+
+  typedef struct {
+    bit [127:0] prefix;
+    int         len;
+    int         nh;
+  } route_s;
+
+  route_s routes[NUM_VRF][$];
+
+  function automatic bit [127:0] mask_of(input int len);
+    return (len == 0) ? '0 : ~(128'h0) << (128 - len);
+  endfunction
+
+  function automatic int find_route(input int vrf, input bit [127:0] prefix, input int len);
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len == len) && (routes[vrf][i].prefix == prefix)) return i;
+    end
+    return -1;
+  endfunction
+
+  // Longest route of the VRF over the address, shorter than limit when given
+  function automatic int longest(input int vrf, input bit [127:0] addr, input int limit);
+    int best;
+    best = -1;
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len < limit) && (((addr ^ routes[vrf][i].prefix) & mask_of(
+              routes[vrf][i].len
+          )) == '0) && ((best < 0) || (routes[vrf][i].len > routes[vrf][best].len))) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int stage_of(input int len);
+    return (len <= 16) ? 1 : (len - 1) / 8;
+  endfunction
+
+  // Longest route of one stage over the address bits above and at the stage
+  function automatic l6_route_t expected_cover(input int vrf, input bit [127:0] addr, input int stage);
+    l6_route_t cov;
+    cov = '0;
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len != 0) && (stage_of(
+              routes[vrf][i].len
+          ) == stage) && (((addr ^ routes[vrf][i].prefix) & mask_of(
+              routes[vrf][i].len
+          )) == '0) && (!cov.valid || (routes[vrf][i].len > cov.len))) begin
+        cov = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][i].len), nh: NH_W'(routes[vrf][i].nh)};
+      end
+    end
+    return cov;
+  endfunction
+
+  function automatic int popcount(input bit [15:0] bits);
+    int total;
+    total = 0;
+    for (int b = 0; b < 16; b++) total += bits[b];
+    return total;
+  endfunction
+
+  // Leaf of a position in a group or chunk, read as a lookup would
+  function automatic l6_leaf_t node_leaf(input int stage, input int unsigned addr, input bit dense, input int pos);
+    code_word_t    code;
+    sparse_word_t  sparse;
+    int            index;
+    int            leaf_ram;
+    l6_leaf_word_t word;
+    leaf_ram = (stage == 1) ? L6_RAM_LF1 : l6_ram_leaf(stage);
+    if (stage == 1 || dense) begin
+      code = code_word_t
+          '(read_ram((stage == 1) ? L6_RAM_G1 : l6_ram_chunk(stage), (stage == 1) ? addr : addr + (pos >> 6)));
+      index = code.base * 4 + code.offset[(pos>>4)&3] +
+          popcount(code.codeword[(pos>>4)&3] & ((32'd2 << (pos & 15)) - 1)) - 1;
+    end else begin
+      sparse = sparse_word_t'(read_ram(l6_ram_chunk(stage), addr));
+      index  = sparse.base * 4;
+      for (int k = 1; k < SPARSE_HEADS; k++) begin
+        if ((k < sparse.count) && (sparse.head[k] <= pos)) index++;
+      end
+    end
+    word = l6_leaf_word_t'(read_ram(leaf_ram, index / 4));
+    return word[index%4];
+  endfunction
+
+  function automatic l6_route_t leaf_route(input l6_leaf_t leaf);
+    return '{valid: leaf.kind == LEAF_ROUTE, len: leaf.data[NH_W+:L6_LEN_W], nh: leaf.data[NH_W-1:0]};
+  endfunction
+
+  // Lookup through the trie as the pipeline performs it
+  function automatic l6_route_t trie_lookup(input int vrf, input bit [127:0] addr);
+    l6_route_t      best;
+    l6_leaf_t       leaf;
+    l6_pointer_t    pointer;
+    l6_cover_word_t cov;
+    int             stage;
+    best  = '0;
+    stage = 1;
+    leaf  = node_leaf(1, (vrf << 10) | addr[127:118], 1'b0, addr[117:112]);
+    for (int depth = 0; depth < L6_STAGES; depth++) begin
+      if (leaf.kind == LEAF_ROUTE) best = leaf_route(leaf);
+      if (!leaf.kind[1]) break;
+      pointer = l6_pointer_t'(leaf.data);
+      if (pointer.stage <= stage) begin
+        $error("pointer from stage %0d to stage %0d", stage, pointer.stage);
+        errors++;
+        break;
+      end
+      stage = pointer.stage;
+      cov   = l6_cover_word_t'(read_ram(l6_ram_cover(stage), pointer.addr));
+      if (cov.cover_route.valid) best = cov.cover_route;
+      if (cov.path != (addr[127:8] & ~({120{1'b1}} >> (8 * stage)))) break;
+      leaf = node_leaf(stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, addr[127-8*stage-:8]);
+    end
+    if (!best.valid) best = l6_route_t'(read_ram(L6_RAM_DEF, vrf));
+    return best;
+  endfunction
+
+  function automatic l6_route_t model_lookup(input int vrf, input bit [127:0] addr);
+    int best;
+    best = longest(vrf, addr, 129);
+    if (best < 0) return '0;
+    return '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][best].len), nh: NH_W'(routes[vrf][best].nh)};
+  endfunction
+
+  task automatic probe(input int vrf, input bit [127:0] addr, input string label);
+    l6_route_t got;
+    l6_route_t want;
+    got  = trie_lookup(vrf, addr);
+    want = model_lookup(vrf, addr);
+    if (got != want) begin
+      $error("%s: VRF %0d %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d", label, vrf, addr, got.valid,
+             got.len, got.nh, want.valid, want.len, want.nh);
+      errors++;
+    end
+  endtask
+
+  // Every reachable chunk: its cover is the longest route of its parent's
+  // stage over its path, its path leads to it, and none of its blocks is freed
+  task automatic check_node(input int vrf, input int stage, input int unsigned addr, input bit dense,
+                            input bit [127:0] region, input int parent_stage, input string label);
+    l6_cover_word_t cov;
+    l6_route_t      want;
+    l6_leaf_t       leaf;
+    l6_pointer_t    pointer;
+    int             positions;
+    if (stage > 1) begin
+      cov  = l6_cover_word_t'(read_ram(l6_ram_cover(stage), addr));
+      want = expected_cover(vrf, {cov.path, 8'h00}, parent_stage);
+      if (cov.cover_route != want) begin
+        $error("%s: chunk %0d at stage %0d has cov valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d", label, addr,
+               stage, cov.cover_route.valid, cov.cover_route.len, cov.cover_route.nh, want.valid, want.len, want.nh);
+        errors++;
+      end
+      if (({cov.path, 8'h00} & mask_of(8 * parent_stage + 8)) != (region & mask_of(8 * parent_stage + 8))) begin
+        $error("%s: chunk %0d at stage %0d has a path off its parent position", label, addr, stage);
+        errors++;
+      end
+      if (freed[l6_pool_chunk(stage)].exists(addr)) begin
+        $error("%s: chunk %0d of stage %0d is reachable after its free", label, addr, stage);
+        errors++;
+      end
+      region = {cov.path, 8'h00};
+    end
+    positions = (stage == 1) ? 64 : 256;
+    for (int pos = 0; pos < positions; pos++) begin
+      leaf = node_leaf(stage, addr, dense, pos);
+      if (leaf.kind[1]) begin
+        bit [127:0] child_region;
+        pointer = l6_pointer_t'(leaf.data);
+        child_region = region;
+        if (stage == 1) child_region[117:112] = pos[5:0];
+        else child_region[127-8*stage-:8] = pos[7:0];
+        check_node(vrf, pointer.stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, child_region, stage, label);
+      end
+    end
+  endtask
+
+  task automatic check_all(input string label);
+    code_word_t group;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int g = 0; g < 1024; g++) begin
+        group = code_word_t'(read_ram(L6_RAM_G1, (vrf << 10) | g));
+        if ((group.base != 0) || (group.codeword != 64'd1) || (group.offset != {6'd1, 6'd1, 6'd1, 6'd0})) begin
+          if (freed[L6_POOL_LF1].exists(group.base)) begin
+            $error("%s: LF1 segment %0d of group %0d is reachable after its free", label, group.base, g);
+            errors++;
+          end
+          check_node(vrf, 1, (vrf << 10) | g, 1'b0, {g[9:0], 118'h0}, 0, label);
+        end
+      end
+    end
+  endtask
+
+  // Addresses worth a probe after an entry: each route's first and last
+  // address, the entry's own range, and random addresses near both
+  task automatic probe_all(input int vrf, input bit [127:0] prefix, input int len, input string label);
+    bit [127:0] addr;
+    probe(vrf, prefix, label);
+    probe(vrf, prefix | ~mask_of(len), label);
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      probe(vrf, routes[vrf][i].prefix, label);
+      probe(vrf, routes[vrf][i].prefix | ~mask_of(routes[vrf][i].len), label);
+    end
+    for (int k = 0; k < RANDOM_PROBES; k++) begin
+      addr = {$urandom, $urandom, $urandom, $urandom};
+      probe(vrf, (prefix & mask_of(len - (k % 12))) | (addr & ~mask_of(len - (k % 12))), label);
+      if (routes[vrf].size() != 0) begin
+        int pick;
+        pick = $urandom_range(routes[vrf].size() - 1);
+        probe(vrf, routes[vrf][pick].prefix | (addr & ~mask_of(routes[vrf][pick].len)), label);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  int unsigned merge_cycles_max = 0;
+  int unsigned entry_count = 0;
+
+  task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
+                       input string label);
+    l6_delta_route_t entry;
+    int              fallback;
+    int              existing;
+    bit              counted;
+    bit              count_add;
+    int unsigned     start;
+    prefix = prefix & mask_of(len);
+    existing = find_route(vrf, prefix, len);
+    fallback = longest(vrf, prefix, len);
+    entry = '0;
+    entry.del = del;
+    entry.vrf = VRF_W'(vrf);
+    entry.prefix = prefix;
+    entry.len = L6_LEN_W'(len);
+    entry.nh = del ? '0 : NH_W'(nh);
+    if (del && (fallback >= 0)) begin
+      entry.fallback = '{
+          valid: 1'b1,
+          len: L6_LEN_W'(routes[vrf][fallback].len),
+          nh: NH_W'(routes[vrf][fallback].nh)
+      };
+    end
+
+    @(negedge clk);
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(entry_count);
+    delta_merge_route   = entry;
+    delta_merge_charged = !del;
+    start               = now;
+    @(posedge clk);
+    while (!merge_delta_take) @(posedge clk);
+    @(negedge clk);
+    delta_merge_valid = 1'b0;
+    counted = 0;
+    while (!merge_delta_retire) begin
+      @(posedge clk);
+      if (now - start > MERGE_WATCHDOG) begin
+        $error("%s: entry not retired within %0d cycles", label, MERGE_WATCHDOG);
+        $finish;
+      end
+    end
+    if (merge_delta_retire_idx != DELTA_IDX_W'(entry_count)) begin
+      $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
+      errors++;
+    end
+    counted   = merge_regs_route_valid;
+    count_add = merge_regs_route_add;
+    if ((now - start) > merge_cycles_max) merge_cycles_max = now - start;
+    entry_count++;
+
+    // Reference after the entry
+    if (del) begin
+      if (counted != (existing >= 0)) begin
+        $error("%s: route count pulse %0d, expected %0d", label, counted, existing >= 0);
+        errors++;
+      end
+      if (existing >= 0) routes[vrf].delete(existing);
+    end else begin
+      if ((counted != (existing < 0)) || (counted && !count_add)) begin
+        $error("%s: route count pulse %0d, expected %0d", label, counted, existing < 0);
+        errors++;
+      end
+      if (existing >= 0) routes[vrf][existing].nh = nh;
+      else routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
+    end
+
+    // Let the last token pass every RAM before reading back
+    repeat (L6_CYC_RESOLVE + 4) @(posedge clk);
+    probe_all(vrf, prefix, len, label);
+    check_all(label);
+    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, now - start);
+  endtask
+
+  function automatic bit [127:0] v6(input bit [15:0] a, input bit [15:0] b = 0, input bit [15:0] c = 0,
+                                    input bit [15:0] d = 0, input bit [15:0] e = 0, input bit [15:0] f = 0,
+                                    input bit [15:0] g = 0, input bit [15:0] h = 0);
+    return {a, b, c, d, e, f, g, h};
+  endfunction
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  bit [127:0] site;
+
+  initial begin
+    delta_merge_valid     = 1'b0;
+    delta_merge_idx       = '0;
+    delta_merge_route     = '0;
+    delta_merge_charged   = 1'b0;
+    alloc_merge_rsp_valid = 1'b0;
+    alloc_merge_rsp_addr  = '0;
+    ram_merge_rsp         = '0;
+    for (int p = 0; p < L6_NUM_POOLS; p++) alloc_next[p] = (p == L6_POOL_LF1) ? 16 : 0;
+    for (int g = 0; g < NUM_VRF * 1024; g++) begin
+      code_word_t group;
+      group = '0;
+      group.codeword[0] = 16'h0001;
+      group.offset[1] = 6'd1;
+      group.offset[2] = 6'd1;
+      group.offset[3] = 6'd1;
+      mem[L6_RAM_G1][g] = L6_RAM_DATA_W'(group);
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    site = v6(16'h2001, 16'h0db8, 16'h0001);
+
+    // Default route and level 1
+    merge(0, 0, '0, 0, 9, "default route add");
+    merge(0, 0, v6(16'h2000), 12, 2, "level-1 /12 add");
+    merge(0, 0, v6(16'h2001), 16, 3, "level-1 /16 add");
+    merge(0, 0, v6(16'h2001), 16, 4, "level-1 /16 modify");
+    merge(1, 0, v6(16'h2000), 12, 0, "level-1 /12 delete");
+    merge(1, 0, '0, 0, 0, "default route delete");
+
+    // New route nodes, rebuilt parents and branch nodes (V6-1 first sequence)
+    merge(0, 0, site, 48, 10, "new /48 node under the group");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 11, "new /64 node, parent rebuilt");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0200), 64, 12, "branch node above the /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 13, "route node rebuild, modify");
+    merge(1, 0, site, 48, 0, "V6-1 delete /48, node collapses");
+
+    // V6-1 mirror sequence in VRF 1
+    merge(0, 1, site, 48, 20, "V6-1 mirror /48");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, 21, "V6-1 mirror /56");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 22, "V6-1 mirror /64 under /56");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, 0, "V6-1 mirror /56 delete, collapse");
+
+    // V6-2: more /64s under one /48, sparse then dense, a /56 over one of them
+    merge(0, 0, site, 48, 30, "V6-2 /48 again");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0500), 64, 31, "V6-2 third /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), 64, 32, "V6-2 fourth /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0500), 56, 33, "V6-2 /56 over the third");
+    for (int k = 6; k < 16; k++) begin
+      merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'(k << 8)), 64, 34 + k, "V6-2 /64 toward a dense parent");
+    end
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 50, "V6-2 /56 in the dense parent");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0002, 16'h0100), 64, 51, "V6-2 sibling parting at the parent");
+
+    // A route above an existing deeper node, and its delete
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 60, "/48 for the node above");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 61, "/64 under it");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 62, "/56 above the /64 node");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 63, "/56 modify, node kept");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 0, "/56 delete, node collapses");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 0, "/64 delete, node removed");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 0, "/48 delete, node removed");
+
+    // Loopbacks and long path skips
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 70, "/128 under a /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 71,
+          "/128 skipping twelve bytes");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 0, "/128 delete");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 72,
+          "second /128 parting at byte 15");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 73, "/60 above two /128s");
+
+    // Long entries in group steps
+    merge(0, 0, v6(16'h2000), 8, 80, "long /8 add over 4 groups");
+    merge(0, 1, v6(16'h4000), 6, 81, "long /6 add over 16 groups");
+    merge(1, 0, v6(16'h2000), 8, 0, "long /8 delete");
+
+    // Random churn under a few sites
+    for (int k = 0; k < RANDOM_OPS; k++) begin
+      int                   vrf;
+      int                   len;
+      bit           [127:0] prefix;
+      automatic int         lens   [14] = '{0, 9, 14, 16, 20, 32, 40, 48, 56, 60, 64, 72, 127, 128};
+      vrf = $urandom_range(NUM_VRF - 1);
+      len = lens[$urandom_range(13)];
+      prefix = {16'h2001, 16'h0db8, 14'h0, 2'($urandom), 12'h0, 4'($urandom), 8'($urandom), $urandom, $urandom};
+      prefix[63:0] = ($urandom_range(3) == 0) ? {$urandom, $urandom} : {60'h0, 4'($urandom)};
+      if ((routes[vrf].size() != 0) && ($urandom_range(2) == 0)) begin
+        int pick;
+        pick = $urandom_range(routes[vrf].size() - 1);
+        merge(1, vrf, routes[vrf][pick].prefix, routes[vrf][pick].len, 0, "random delete");
+      end else begin
+        merge(0, vrf, prefix, len, $urandom_range(1000), "random add");
+      end
+    end
+
+    $display("entries %0d, tokens %0d, longest merge %0d cycles", entry_count, token_count, merge_cycles_max);
+    if (errors != 0) begin
+      $error("lpm6 merge bench: %0d errors", errors);
+    end else begin
+      $display("lpm6 merge bench: PASS");
+    end
+    $finish;
+  end
+
+endmodule
