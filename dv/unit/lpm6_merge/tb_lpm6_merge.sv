@@ -127,6 +127,32 @@ module tb;
     return mem[ram].exists(addr) ? mem[ram][addr] : '0;
   endfunction
 
+  // Every write with the cycle a token performed it, so a lookup accepted in
+  // any past cycle can be replayed against the words it would have read
+  typedef struct {
+    int unsigned            cycle;
+    bit [L6_RAM_DATA_W-1:0] value;
+  } version_t;
+
+  version_t history[longint][$];
+
+  function automatic longint history_key(input int unsigned ram, input int unsigned addr);
+    return (longint'(ram) << 32) | longint'(addr);
+  endfunction
+
+  function automatic bit [L6_RAM_DATA_W-1:0] read_at(input int unsigned ram, input int unsigned addr, input int accept);
+    longint key;
+    int unsigned seen;
+    if (accept < 0) return read_ram(ram, addr);
+    key  = history_key(ram, addr);
+    seen = accept + ram_cycle(ram);
+    if (!history.exists(key)) return read_ram(ram, addr);
+    for (int i = history[key].size() - 1; i >= 0; i--) begin
+      if (history[key][i].cycle < seen) return history[key][i].value;
+    end
+    return '0;
+  endfunction
+
   // Pops are decided mid-cycle, from the queue heads the design shows
   always @(negedge clk) begin
     ram_merge_pop = '0;
@@ -153,6 +179,10 @@ module tb;
     for (int unsigned r = 0; r < L6_NUM_RAMS; r++) begin
       if (ram_merge_pop[r]) begin
         if (merge_ram_req[r].write) begin
+          if (!history.exists(history_key(r, merge_ram_req[r].addr))) begin
+            history[history_key(r, merge_ram_req[r].addr)].push_back('{cycle: 0, value: read_ram(r, merge_ram_req[r].addr)});
+          end
+          history[history_key(r, merge_ram_req[r].addr)].push_back('{cycle: now, value: merge_ram_req[r].wdata});
           mem[r][merge_ram_req[r].addr] = merge_ram_req[r].wdata;
         end else begin
           responses.push_back('{due: now + 2, ram: r, data: read_ram(r, merge_ram_req[r].addr)});
@@ -284,7 +314,8 @@ module tb;
   endfunction
 
   // Leaf of a position in a group or chunk, read as a lookup would
-  function automatic l6_leaf_t node_leaf(input int stage, input int unsigned addr, input bit dense, input int pos);
+  function automatic l6_leaf_t node_leaf(input int stage, input int unsigned addr, input bit dense, input int pos,
+                                         input int accept = -1);
     code_word_t    code;
     sparse_word_t  sparse;
     int            index;
@@ -293,17 +324,17 @@ module tb;
     leaf_ram = (stage == 1) ? L6_RAM_LF1 : l6_ram_leaf(stage);
     if (stage == 1 || dense) begin
       code = code_word_t
-          '(read_ram((stage == 1) ? L6_RAM_G1 : l6_ram_chunk(stage), (stage == 1) ? addr : addr + (pos >> 6)));
+          '(read_at((stage == 1) ? L6_RAM_G1 : l6_ram_chunk(stage), (stage == 1) ? addr : addr + (pos >> 6), accept));
       index = code.base * 4 + code.offset[(pos>>4)&3] +
           popcount(code.codeword[(pos>>4)&3] & ((32'd2 << (pos & 15)) - 1)) - 1;
     end else begin
-      sparse = sparse_word_t'(read_ram(l6_ram_chunk(stage), addr));
+      sparse = sparse_word_t'(read_at(l6_ram_chunk(stage), addr, accept));
       index  = sparse.base * 4;
       for (int k = 1; k < SPARSE_HEADS; k++) begin
         if ((k < sparse.count) && (sparse.head[k] <= pos)) index++;
       end
     end
-    word = l6_leaf_word_t'(read_ram(leaf_ram, index / 4));
+    word = l6_leaf_word_t'(read_at(leaf_ram, index / 4, accept));
     return word[index%4];
   endfunction
 
@@ -312,7 +343,8 @@ module tb;
   endfunction
 
   // Lookup through the trie as the pipeline performs it
-  function automatic l6_route_t trie_lookup(input int vrf, input bit [127:0] addr);
+  function automatic l6_route_t trie_lookup(input int vrf, input bit [127:0] addr, input int accept = -1,
+                                            input bit with_default = 1'b1);
     l6_route_t      best;
     l6_leaf_t       leaf;
     l6_pointer_t    pointer;
@@ -320,7 +352,7 @@ module tb;
     int             stage;
     best  = '0;
     stage = 1;
-    leaf  = node_leaf(1, (vrf << 10) | addr[127:118], 1'b0, addr[117:112]);
+    leaf  = node_leaf(1, (vrf << 10) | addr[127:118], 1'b0, addr[117:112], accept);
     for (int depth = 0; depth < L6_STAGES; depth++) begin
       if (leaf.kind == LEAF_ROUTE) best = leaf_route(leaf);
       if (!leaf.kind[1]) break;
@@ -331,12 +363,12 @@ module tb;
         break;
       end
       stage = pointer.stage;
-      cov   = l6_cover_word_t'(read_ram(l6_ram_cover(stage), pointer.addr));
+      cov   = l6_cover_word_t'(read_at(l6_ram_cover(stage), pointer.addr, accept));
       if (cov.cover_route.valid) best = cov.cover_route;
       if (cov.path != (addr[127:8] & ~({120{1'b1}} >> (8 * stage)))) break;
-      leaf = node_leaf(stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, addr[127-8*stage-:8]);
+      leaf = node_leaf(stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, addr[127-8*stage-:8], accept);
     end
-    if (!best.valid) best = l6_route_t'(read_ram(L6_RAM_DEF, vrf));
+    if (!best.valid && with_default) best = l6_route_t'(read_at(L6_RAM_DEF, vrf, accept));
     return best;
   endfunction
 
@@ -438,11 +470,78 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Lookups through a merge
+  // ===========================================================================
+
+  // While an entry is merged its delta entry stays visible, so a lookup
+  // accepted in any cycle must give the longest match of the table with the
+  // entry applied, from the trie as it stood then combined with the entry
+  bit              flight_active = 0;
+  int unsigned     flight_first;
+  int unsigned     flight_retire;
+  int              flight_vrf;
+  l6_delta_route_t flight_entry;
+  route_s          flight_after[$];
+  bit [127:0]      flight_addr[8];
+  int unsigned     flight_probes = 0;
+  string           flight_label;
+
+  function automatic l6_route_t longest_in(input route_s list[$], input bit [127:0] addr);
+    l6_route_t best;
+    best = '0;
+    foreach (list[i]) begin
+      if ((((addr ^ list[i].prefix) & mask_of(list[i].len)) == '0) && (!best.valid || (list[i].len > best.len))) begin
+        best = '{valid: 1'b1, len: L6_LEN_W'(list[i].len), nh: NH_W'(list[i].nh)};
+      end
+    end
+    return best;
+  endfunction
+
+  task automatic flight_probe(input int accept, input bit [127:0] addr);
+    l6_route_t trie;
+    l6_route_t got;
+    l6_route_t want;
+    bit        delta_match;
+    trie = trie_lookup(flight_vrf, addr, accept, 1'b0);
+    delta_match = (accept <= int'(flight_retire)) &&
+                  (((addr ^ flight_entry.prefix) & mask_of(flight_entry.len)) == '0);
+    if (delta_match && (!trie.valid || (trie.len <= flight_entry.len))) begin
+      got = flight_entry.del ? flight_entry.fallback : '{valid: 1'b1, len: flight_entry.len, nh: flight_entry.nh};
+    end else if (trie.valid) begin
+      got = trie;
+    end else begin
+      got = l6_route_t'(read_at(L6_RAM_DEF, flight_vrf, accept));
+    end
+    want = longest_in(flight_after, addr);
+    flight_probes++;
+    if (got != want) begin
+      $error("%s: lookup accepted in cycle %0d on %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d",
+             flight_label, accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (flight_active && (now >= L6_LATENCY)) begin
+      int accept;
+      accept = now - L6_LATENCY;
+      if ((accept >= int'(flight_first)) && (accept <= int'(flight_retire) + 4) && (accept % 3 == 0)) begin
+        for (int k = 0; k < 2; k++) begin
+          flight_probe(accept, flight_addr[((accept / 3) * 2 + k) % 8]);
+        end
+      end
+      if (accept > int'(flight_retire) + 4) flight_active = 0;
+    end
+  end
+
+  // ===========================================================================
   // Entries
   // ===========================================================================
 
   int unsigned merge_cycles_max = 0;
   int unsigned entry_count = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
 
   task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
                        input string label);
@@ -452,9 +551,11 @@ module tb;
     bit              counted;
     bit              count_add;
     int unsigned     start;
+    int              errors_before;
     prefix = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
     fallback = longest(vrf, prefix, len);
+    errors_before = errors;
     entry = '0;
     entry.del = del;
     entry.vrf = VRF_W'(vrf);
@@ -469,7 +570,32 @@ module tb;
       };
     end
 
+    // Table after the entry, and the addresses looked up through its merge
+    flight_after = routes[vrf];
+    if (del) begin
+      if (existing >= 0) flight_after.delete(existing);
+    end else if (existing >= 0) begin
+      flight_after[existing].nh = nh;
+    end else begin
+      flight_after.push_back('{prefix: prefix, len: len, nh: nh});
+    end
+    flight_addr[0] = prefix;
+    flight_addr[1] = prefix | ~mask_of(len);
+    for (int k = 2; k < 8; k++) begin
+      bit [127:0] noise;
+      int         near;
+      noise = {$urandom, $urandom, $urandom, $urandom};
+      near  = (k < 5) ? len : ((len > 8 * (k - 2)) ? len - 8 * (k - 2) : 0);
+      flight_addr[k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
+    end
+
     @(negedge clk);
+    flight_vrf     = vrf;
+    flight_entry   = entry;
+    flight_label   = label;
+    flight_first   = now;
+    flight_retire  = 32'h3fff_ffff;
+    flight_active  = 1;
     delta_merge_valid   = 1'b1;
     delta_merge_idx     = DELTA_IDX_W'(entry_count);
     delta_merge_route   = entry;
@@ -484,6 +610,7 @@ module tb;
       @(posedge clk);
       if (now - start > MERGE_WATCHDOG) begin
         $error("%s: entry not retired within %0d cycles", label, MERGE_WATCHDOG);
+        $display("%0d passed, %0d failed", passed, failed + 1);
         $finish;
       end
     end
@@ -491,6 +618,7 @@ module tb;
       $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
       errors++;
     end
+    flight_retire = now;
     counted   = merge_regs_route_valid;
     count_add = merge_regs_route_add;
     if ((now - start) > merge_cycles_max) merge_cycles_max = now - start;
@@ -502,20 +630,21 @@ module tb;
         $error("%s: route count pulse %0d, expected %0d", label, counted, existing >= 0);
         errors++;
       end
-      if (existing >= 0) routes[vrf].delete(existing);
     end else begin
       if ((counted != (existing < 0)) || (counted && !count_add)) begin
         $error("%s: route count pulse %0d, expected %0d", label, counted, existing < 0);
         errors++;
       end
-      if (existing >= 0) routes[vrf][existing].nh = nh;
-      else routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
     end
+    routes[vrf] = flight_after;
 
-    // Let the last token pass every RAM before reading back
-    repeat (L6_CYC_RESOLVE + 4) @(posedge clk);
+    // Let the last token pass every RAM, and the replayed lookups catch up,
+    // before reading back
+    repeat (L6_LATENCY + 8) @(posedge clk);
     probe_all(vrf, prefix, len, label);
     check_all(label);
+    if (errors == errors_before) passed++;
+    else failed++;
     $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, now - start);
   endtask
 
@@ -629,7 +758,9 @@ module tb;
       end
     end
 
-    $display("entries %0d, tokens %0d, longest merge %0d cycles", entry_count, token_count, merge_cycles_max);
+    $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
+             token_count, merge_cycles_max, flight_probes);
+    $display("%0d passed, %0d failed", passed, failed);
     if (errors != 0) begin
       $error("lpm6 merge bench: %0d errors", errors);
     end else begin
