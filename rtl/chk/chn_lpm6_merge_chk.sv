@@ -15,6 +15,9 @@ module chn_lpm6_merge_chk
     input logic merge_delta_retire,
     input logic merge_regs_done,
     input logic busy,
+    input logic long_held,
+    input logic offer_long,
+    input logic merge_delta_round_start,
 
     input logic                                               ramq_idle,
     input logic       [L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_count,
@@ -84,6 +87,14 @@ module chn_lpm6_merge_chk
 
   a_done_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n) merge_regs_done == merge_delta_retire);
+
+  // The buffer offers no second long entry while one is held
+  a_one_long_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && long_held |-> !offer_long);
+
+  // Every step of a long entry, its last included, starts a round
+  a_round_per_step :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_round_start |-> long_held && busy);
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid && !busy);

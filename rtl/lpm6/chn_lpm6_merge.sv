@@ -129,16 +129,55 @@ module chn_lpm6_merge
   // Intake and retirement
   // ===========================================================================
 
+  // Running entry
   logic                                                         busy_q;
   logic             [    DELTA_IDX_W-1:0]                       entry_idx_q;
   logic                                                         entry_charged_q;
   l6_pool_pages_t                                               hold_left_q;
+  logic             [     G1_INDEX_W-1:0]                       group_q;
+  logic             [       G1_INDEX_W:0]                       groups_left_q;
+  logic                                                         entry_long;
+  logic                                                         entry_last;
+  logic                                                         entry_present;
 
-  assign merge_delta_take = init_done && !busy_q && delta_merge_valid;
-  assign merge_delta_retire = seq_intake_done;
+  // Long entry held between its group steps
+  logic                                                         long_held_q;
+  logic                                                         long_suspended_q;
+  l6_delta_route_t                                              long_entry_q;
+  logic             [    DELTA_IDX_W-1:0]                       long_idx_q;
+  logic                                                         long_charged_q;
+  l6_pool_pages_t                                               long_hold_q;
+  logic             [     G1_INDEX_W-1:0]                       long_group_q;
+  logic             [       G1_INDEX_W:0]                       long_left_q;
+  logic                                                         long_present_q;
+  logic                                                         resume;
+  logic             [                1:0]                       round_wait_q;
+  logic                                                         step_end;
+
+  // Groups of a long entry
+  logic             [     G1_INDEX_W-1:0]                       offer_group;
+  logic             [       G1_INDEX_W:0]                       offer_groups;
+
+  assign offer_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W] &
+                       ~(G1_INDEX_W'(10'h3ff) >> delta_merge_route.len);
+  assign offer_groups = l6_long_entry(
+      delta_merge_route.len
+  ) ? ((G1_INDEX_W + 1)'(1) << (L6_LEN_W'(G1_INDEX_W) - delta_merge_route.len)) : (G1_INDEX_W + 1)'(1);
+
+  assign entry_long = l6_long_entry(entry_q.len);
+  assign entry_last = groups_left_q == (G1_INDEX_W + 1)'(1);
+  assign entry_present = seq_intake_present || (entry_long && long_present_q);
+
+  // A long entry resumes once the round that its last step started is over.
+  // The buffer judges a round two cycles after its start, so its done flag is
+  // read only from the third cycle.
+  assign resume = init_done && !busy_q && long_suspended_q && (round_wait_q == '0) && delta_merge_round_done;
+  assign merge_delta_take = init_done && !busy_q && !resume && delta_merge_valid;
+  assign step_end = seq_intake_done && entry_long && !entry_last;
+  assign merge_delta_retire = seq_intake_done && !step_end;
   assign merge_delta_retire_idx = entry_idx_q;
-  assign merge_delta_round_start = 1'b0;
-  assign merge_delta_long_held = busy_q && l6_long_entry(entry_q.len);
+  assign merge_delta_round_start = seq_intake_done && entry_long;
+  assign merge_delta_long_held = long_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,17 +187,66 @@ module chn_lpm6_merge
       entry_idx_q      <= '0;
       entry_charged_q  <= 1'b0;
       hold_left_q      <= '0;
+      group_q          <= '0;
+      groups_left_q    <= '0;
+      long_held_q      <= 1'b0;
+      long_suspended_q <= 1'b0;
+      long_entry_q     <= '0;
+      long_idx_q       <= '0;
+      long_charged_q   <= 1'b0;
+      long_hold_q      <= '0;
+      long_group_q     <= '0;
+      long_left_q      <= '0;
+      long_present_q   <= 1'b0;
+      round_wait_q     <= '0;
     end else begin
-      intake_seq_start <= merge_delta_take;
+      intake_seq_start <= merge_delta_take || resume;
+
+      if (merge_delta_round_start) begin
+        round_wait_q <= 2'd3;
+      end else if (round_wait_q != '0) begin
+        round_wait_q <= round_wait_q - 1'b1;
+      end
+
       if (merge_delta_take) begin
         busy_q          <= 1'b1;
         entry_q         <= delta_merge_route;
         entry_idx_q     <= delta_merge_idx;
         entry_charged_q <= delta_merge_charged;
         hold_left_q     <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+        group_q         <= offer_group;
+        groups_left_q   <= offer_groups;
+        if (l6_long_entry(delta_merge_route.len)) begin
+          long_held_q    <= 1'b1;
+          long_present_q <= 1'b0;
+        end
+      end else if (resume) begin
+        busy_q           <= 1'b1;
+        long_suspended_q <= 1'b0;
+        entry_q          <= long_entry_q;
+        entry_idx_q      <= long_idx_q;
+        entry_charged_q  <= long_charged_q;
+        hold_left_q      <= long_hold_q;
+        group_q          <= long_group_q;
+        groups_left_q    <= long_left_q;
+      end else if (step_end) begin
+        // Suspend at the next group, so the round's short entries run whole
+        busy_q           <= 1'b0;
+        long_suspended_q <= 1'b1;
+        long_entry_q     <= entry_q;
+        long_idx_q       <= entry_idx_q;
+        long_charged_q   <= entry_charged_q;
+        long_hold_q      <= hold_left_q;
+        long_group_q     <= group_q + 1'b1;
+        long_left_q      <= groups_left_q - 1'b1;
+        long_present_q   <= entry_present;
       end else if (seq_intake_done) begin
         busy_q <= 1'b0;
+        if (entry_long) begin
+          long_held_q <= 1'b0;
+        end
       end
+
       if (alloc_merge_rsp_valid && alloc_merge_rsp_page && (hold_left_q[store_alloc_pool] != '0)) begin
         hold_left_q[store_alloc_pool] <= hold_left_q[store_alloc_pool] - 1'b1;
       end
@@ -166,15 +254,15 @@ module chn_lpm6_merge
   end
 
   // Unused hold pages go back when the entry retires
-  assign merge_alloc_release_valid = seq_intake_done && entry_charged_q;
+  assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
   assign merge_alloc_release_vrf = entry_q.vrf;
   assign merge_alloc_release_pages = hold_left_q;
   assign merge_alloc_credit_valid = '0;
   assign merge_alloc_credit_vrf = entry_q.vrf;
 
   // Route counts
-  assign merge_regs_done = seq_intake_done;
-  assign merge_regs_route_valid = seq_intake_done && (entry_q.del ? seq_intake_present : !seq_intake_present);
+  assign merge_regs_done = merge_delta_retire;
+  assign merge_regs_route_valid = merge_delta_retire && (entry_q.del ? entry_present : !entry_present);
   assign merge_regs_route_vrf = entry_q.vrf;
   assign merge_regs_route_add = !entry_q.del;
 
@@ -210,6 +298,7 @@ module chn_lpm6_merge
       .rst_n               (rst_n),
       .intake_seq_start    (intake_seq_start),
       .intake_seq_entry    (entry_q),
+      .intake_seq_group    (group_q),
       .seq_intake_done     (seq_intake_done),
       .seq_intake_present  (seq_intake_present),
       .seq_ramq_push_valid (seq_ramq_push_valid),

@@ -11,8 +11,6 @@ module chn_lpm6_merge_entry
     input  l6_delta_route_t                  entry,
     // verilator lint_on UNUSEDSIGNAL
     output logic            [L6_STAGE_W-1:0] entry_stage,
-    output logic            [G1_INDEX_W-1:0] entry_first_group,
-    output logic            [  G1_INDEX_W:0] entry_groups,
     output m6_rule_e                         entry_rule,
     output l6_leaf_t                         entry_leaf,
     output l6_route_t                        entry_cover_route,
@@ -29,10 +27,6 @@ module chn_lpm6_merge_entry
 
   assign entry_stage = l6_stage_of_len(entry.len);
   assign entry_long = l6_long_entry(entry.len);
-
-  // Groups of a long entry
-  assign entry_first_group = entry.prefix[L6_ADDR_W-1-:G1_INDEX_W] & ~(G1_INDEX_W'(10'h3ff) >> entry.len);
-  assign entry_groups = entry_long ? (11'd1 << (L6_LEN_W'(G1_INDEX_W) - entry.len)) : 11'd1;
 
   // Positions of the route in its node
   assign free_bits = m6_level_top(entry_stage) - entry.len;

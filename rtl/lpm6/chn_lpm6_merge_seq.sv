@@ -11,10 +11,11 @@ module chn_lpm6_merge_seq
     input logic rst_n,
 
     // Running entry, registered by the intake
-    input  logic            intake_seq_start,
-    input  l6_delta_route_t intake_seq_entry,
-    output logic            seq_intake_done,
-    output logic            seq_intake_present,
+    input  logic                             intake_seq_start,
+    input  l6_delta_route_t                  intake_seq_entry,
+    input  logic            [G1_INDEX_W-1:0] intake_seq_group,
+    output logic                             seq_intake_done,
+    output logic                             seq_intake_present,
 
     // Request queues and read data
     output logic                                                seq_ramq_push_valid,
@@ -109,15 +110,12 @@ module chn_lpm6_merge_seq
   // Entry and long-entry groups
   l6_delta_route_t                                       entry;
   logic            [    L6_STAGE_W-1:0]                  route_stage;
-  logic            [    G1_INDEX_W-1:0]                  first_group;
-  logic            [      G1_INDEX_W:0]                  group_total;
   m6_rule_e                                              entry_rule;
   l6_leaf_t                                              entry_leaf;
   l6_route_t                                             entry_cover_route;
   logic            [        HEAD_W-1:0]                  range_low;
   logic            [        HEAD_W-1:0]                  range_high;
   logic            [    G1_INDEX_W-1:0]                  group_q;
-  logic            [      G1_INDEX_W:0]                  groups_left_q;
 
   // Walk path, node 0 the deepest
   m6_path_node_t   [ M6_PATH_DEPTH-1:0]                  path_q;
@@ -158,8 +156,6 @@ module chn_lpm6_merge_seq
   chn_lpm6_merge_entry u_entry (
       .entry            (entry),
       .entry_stage      (route_stage),
-      .entry_first_group(first_group),
-      .entry_groups     (group_total),
       .entry_rule       (entry_rule),
       .entry_leaf       (entry_leaf),
       .entry_cover_route(entry_cover_route),
@@ -422,7 +418,6 @@ module chn_lpm6_merge_seq
       parent_index_q   <= 1'b0;
       present_q        <= 1'b0;
       group_q          <= '0;
-      groups_left_q    <= '0;
       path_q           <= '0;
       node_stage_q     <= L6_STAGE_W'(1);
       node_addr_q      <= '0;
@@ -457,9 +452,8 @@ module chn_lpm6_merge_seq
           present_q    <= 1'b0;
           covers_run_q <= 1'b0;
           if (intake_seq_start) begin
-            group_q       <= first_group;
-            groups_left_q <= group_total;
-            state_q       <= (entry.len == '0) ? ST_DEF_READ : ST_GROUP;
+            group_q <= intake_seq_group;
+            state_q <= (entry.len == '0) ? ST_DEF_READ : ST_GROUP;
           end
         end
 
@@ -816,13 +810,7 @@ module chn_lpm6_merge_seq
 
         ST_COVERS_WAIT: begin
           if (!cover_seq_busy) begin
-            if (groups_left_q > (G1_INDEX_W + 1)'(1)) begin
-              groups_left_q <= groups_left_q - 1'b1;
-              group_q       <= group_q + 1'b1;
-              state_q       <= ST_GROUP;
-            end else begin
-              state_q <= ST_FINISH;
-            end
+            state_q <= ST_FINISH;
           end
         end
 
