@@ -35,6 +35,7 @@ module tb;
   logic            [ DELTA_IDX_W-1:0] merge_delta_retire_idx;
   logic                               merge_delta_round_start;
   logic                               merge_delta_long_held;
+  logic                               round_done = 1'b1;
   l6_ram_req_t     [ L6_NUM_RAMS-1:0] merge_ram_req;
   logic            [ L6_NUM_RAMS-1:0] ram_merge_pop;
   l6_ram_rsp_t     [ L6_NUM_RAMS-1:0] ram_merge_rsp;
@@ -73,7 +74,7 @@ module tb;
       .merge_delta_retire_idx   (merge_delta_retire_idx),
       .merge_delta_round_start  (merge_delta_round_start),
       .merge_delta_long_held    (merge_delta_long_held),
-      .delta_merge_round_done   (1'b0),
+      .delta_merge_round_done   (round_done),
       .merge_ram_req            (merge_ram_req),
       .ram_merge_pop            (ram_merge_pop),
       .ram_merge_rsp            (ram_merge_rsp),
@@ -648,6 +649,111 @@ module tb;
     $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, now - start);
   endtask
 
+  // A long entry with short adds offered in the rounds between its steps, as
+  // the delta buffer does. Lookups are checked once all of them have retired.
+  task automatic long_with_rounds(input bit del, input int vrf, input bit [127:0] prefix, input int len,
+                                  input int nh, input route_s shorts[$], input string label);
+    l6_delta_route_t entry;
+    int              long_idx;
+    int              fallback;
+    int              existing;
+    int              next;
+    int              rounds;
+    int              errors_before;
+    route_s          applied;
+    errors_before = errors;
+    prefix   = prefix & mask_of(len);
+    existing = find_route(vrf, prefix, len);
+    fallback = longest(vrf, prefix, len);
+    entry = '0;
+    entry.del = del;
+    entry.vrf = VRF_W'(vrf);
+    entry.prefix = prefix;
+    entry.len = L6_LEN_W'(len);
+    entry.nh = del ? '0 : NH_W'(nh);
+    if (del && (fallback >= 0)) begin
+      entry.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][fallback].len), nh: NH_W'(routes[vrf][fallback].nh)};
+    end
+    long_idx = entry_count;
+    entry_count++;
+
+    @(negedge clk);
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(long_idx);
+    delta_merge_route   = entry;
+    delta_merge_charged = !del;
+    @(posedge clk);
+    while (!merge_delta_take) @(posedge clk);
+    @(negedge clk);
+    delta_merge_valid = 1'b0;
+
+    next   = 0;
+    rounds = 0;
+    forever begin
+      @(posedge clk);
+      if (merge_delta_round_start) rounds++;
+      if (merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(long_idx))) break;
+      if (merge_delta_round_start) begin
+        if (next < shorts.size()) begin
+          @(negedge clk);
+          round_done          = 1'b0;
+          delta_merge_valid   = 1'b1;
+          delta_merge_idx     = DELTA_IDX_W'(entry_count);
+          delta_merge_route   = '0;
+          delta_merge_route.vrf    = VRF_W'(vrf);
+          delta_merge_route.prefix = shorts[next].prefix & mask_of(shorts[next].len);
+          delta_merge_route.len    = L6_LEN_W'(shorts[next].len);
+          delta_merge_route.nh     = NH_W'(shorts[next].nh);
+          delta_merge_charged = 1'b1;
+          @(posedge clk);
+          while (!merge_delta_take) @(posedge clk);
+          @(negedge clk);
+          delta_merge_valid = 1'b0;
+          while (!(merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(entry_count)))) @(posedge clk);
+          entry_count++;
+          applied = shorts[next];
+          applied.prefix = applied.prefix & mask_of(applied.len);
+          if (find_route(vrf, applied.prefix, applied.len) < 0) routes[vrf].push_back(applied);
+          else routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
+          next++;
+          @(negedge clk);
+          round_done = 1'b1;
+        end
+      end
+    end
+
+    // The long entry last
+    existing = find_route(vrf, prefix, len);
+    if (del) begin
+      if (existing >= 0) routes[vrf].delete(existing);
+    end else if (existing >= 0) begin
+      routes[vrf][existing].nh = nh;
+    end else begin
+      routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
+    end
+    repeat (L6_LATENCY + 8) @(posedge clk);
+    probe_all(vrf, prefix, len, label);
+    foreach (shorts[i]) probe_all(vrf, shorts[i].prefix & mask_of(shorts[i].len), shorts[i].len, label);
+    check_all(label);
+    if (rounds != (1 << (10 - len))) begin
+      $error("%s: %0d rounds started, expected one per group", label, rounds);
+      errors++;
+    end
+    if (next != ((shorts.size() < rounds) ? shorts.size() : rounds - 1)) begin
+      $error("%s: %0d of %0d short entries merged between steps", label, next, shorts.size());
+      errors++;
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+    $display("%-44s %s VRF %0d /%0d  %0d rounds, %0d short entries between steps", label, del ? "delete" : "add   ",
+             vrf, len, rounds, next);
+
+    // Short entries left for the round after the last step
+    for (int k = next; k < shorts.size(); k++) begin
+      merge(0, vrf, shorts[k].prefix, shorts[k].len, shorts[k].nh, "short add after the long entry");
+    end
+  endtask
+
   function automatic bit [127:0] v6(input bit [15:0] a, input bit [15:0] b = 0, input bit [15:0] c = 0,
                                     input bit [15:0] d = 0, input bit [15:0] e = 0, input bit [15:0] f = 0,
                                     input bit [15:0] g = 0, input bit [15:0] h = 0);
@@ -738,6 +844,17 @@ module tb;
     merge(0, 0, v6(16'h2000), 8, 80, "long /8 add over 4 groups");
     merge(0, 1, v6(16'h4000), 6, 81, "long /6 add over 16 groups");
     merge(1, 0, v6(16'h2000), 8, 0, "long /8 delete");
+    begin
+      route_s shorts[$];
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001), len: 48, nh: 90});
+      shorts.push_back('{prefix: v6(16'h3000, 16'h0002), len: 32, nh: 91});
+      shorts.push_back('{prefix: v6(16'h3001, 16'h0002, 16'h0003, 16'h0004), len: 64, nh: 92});
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001, 16'h0100), len: 56, nh: 93});
+      long_with_rounds(0, 0, v6(16'h3000), 8, 94, shorts, "long /8 add with short adds in its rounds");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h3002, 16'h0005), len: 40, nh: 95});
+      long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
+    end
 
     // Random churn under a few sites
     for (int k = 0; k < RANDOM_OPS; k++) begin
