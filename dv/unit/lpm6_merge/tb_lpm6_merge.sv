@@ -536,6 +536,50 @@ module tb;
   end
 
   // ===========================================================================
+  // Merge cases reached
+  // ===========================================================================
+
+  // Counted from the sequencer's decisions, so the summary shows that every
+  // case of the walk was taken at least once
+  int unsigned seen_rebuild = 0;
+  int unsigned seen_new = 0;
+  int unsigned seen_above = 0;
+  int unsigned seen_branch = 0;
+  int unsigned seen_parent = 0;
+  int unsigned seen_removal = 0;
+  int unsigned seen_collapse = 0;
+  int unsigned seen_kept = 0;
+  int unsigned seen_dense = 0;
+  int unsigned seen_covers = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_seq.state_q.name() == "ST_DECIDE") begin
+      case (dut.u_seq.job_q.name())
+        "JOB_ROUTE": begin
+          seen_rebuild++;
+          if ((dut.u_seq.node_stage_q != 1) && !dut.build_result.occupied) seen_removal++;
+        end
+        "JOB_NEW": begin
+          if (dut.u_seq.case_q.name() == "CASE_NEW") seen_new++;
+          if (dut.u_seq.case_q.name() == "CASE_ABOVE") seen_above++;
+          if (dut.u_seq.case_q.name() == "CASE_BRANCH") seen_branch++;
+        end
+        "JOB_PARENT": seen_parent++;
+        default: ;
+      endcase
+      if ((dut.u_seq.node_stage_q != 1) && (dut.build_result.count > SPARSE_HEADS) && !dut.u_seq.node_dense_q) begin
+        seen_dense++;
+      end
+    end
+    if ((dut.u_seq.state_q.name() == "ST_CHILD_WAIT") && dut.u_seq.collapse_check_q &&
+        dut.ram_merge_rsp[dut.u_seq.child_cover_ram].valid) begin
+      if (dut.u_seq.child_cover_after.valid) seen_kept++;
+      else seen_collapse++;
+    end
+    if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
+  end
+
+  // ===========================================================================
   // Entries
   // ===========================================================================
 
@@ -831,6 +875,14 @@ module tb;
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 0, "/64 delete, node removed");
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 0, "/48 delete, node removed");
 
+    // A branch above a node shallower than the route, and a removal whose
+    // parent position takes a level-1 route
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 64, "branch above a shallower node");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 0, "its delete, the branch collapses");
+    merge(0, 1, v6(16'h2001), 16, 65, "level-1 /16 over the sites");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 66, "/48 below the level-1 route");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 0, "its delete, the group takes the route back");
+
     // Loopbacks and long path skips
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 70, "/128 under a /64");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 71,
@@ -877,6 +929,16 @@ module tb;
 
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
+    $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
+             seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
+    $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
+             seen_kept, seen_dense, seen_covers);
+    if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
+        (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0)) begin
+      $error("a merge case was never reached");
+      errors++;
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (errors != 0) begin
       $error("lpm6 merge bench: %0d errors", errors);
