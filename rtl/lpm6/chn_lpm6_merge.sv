@@ -51,8 +51,8 @@ module chn_lpm6_merge
     input  logic                              alloc_merge_rsp_lent,
     input  logic           [L6_NUM_POOLS-1:0] alloc_merge_lent,
     input  logic                              alloc_merge_quiet,
-    input  logic           [L6_NUM_POOLS-1:0] alloc_merge_credit,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic           [L6_NUM_POOLS-1:0] alloc_merge_credit,
     output logic                              merge_alloc_free_valid,
     input  logic                              alloc_merge_free_ready,
     output l6_free_req_t                      merge_alloc_free,
@@ -134,6 +134,7 @@ module chn_lpm6_merge
   logic             [    DELTA_IDX_W-1:0]                       entry_idx_q;
   logic                                                         entry_charged_q;
   l6_pool_pages_t                                               hold_left_q;
+  l6_pool_pages_t                                               hold_first_q;
   logic             [     G1_INDEX_W-1:0]                       group_q;
   logic             [       G1_INDEX_W:0]                       groups_left_q;
   logic                                                         entry_long;
@@ -147,6 +148,7 @@ module chn_lpm6_merge
   logic             [    DELTA_IDX_W-1:0]                       long_idx_q;
   logic                                                         long_charged_q;
   l6_pool_pages_t                                               long_hold_q;
+  l6_pool_pages_t                                               long_first_q;
   logic             [     G1_INDEX_W-1:0]                       long_group_q;
   logic             [       G1_INDEX_W:0]                       long_left_q;
   logic                                                         long_present_q;
@@ -187,6 +189,7 @@ module chn_lpm6_merge
       entry_idx_q      <= '0;
       entry_charged_q  <= 1'b0;
       hold_left_q      <= '0;
+      hold_first_q     <= '0;
       group_q          <= '0;
       groups_left_q    <= '0;
       long_held_q      <= 1'b0;
@@ -195,6 +198,7 @@ module chn_lpm6_merge
       long_idx_q       <= '0;
       long_charged_q   <= 1'b0;
       long_hold_q      <= '0;
+      long_first_q     <= '0;
       long_group_q     <= '0;
       long_left_q      <= '0;
       long_present_q   <= 1'b0;
@@ -214,6 +218,7 @@ module chn_lpm6_merge
         entry_idx_q     <= delta_merge_idx;
         entry_charged_q <= delta_merge_charged;
         hold_left_q     <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+        hold_first_q    <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
         group_q         <= offer_group;
         groups_left_q   <= offer_groups;
         if (l6_long_entry(delta_merge_route.len)) begin
@@ -227,6 +232,7 @@ module chn_lpm6_merge
         entry_idx_q      <= long_idx_q;
         entry_charged_q  <= long_charged_q;
         hold_left_q      <= long_hold_q;
+        hold_first_q     <= long_first_q;
         group_q          <= long_group_q;
         groups_left_q    <= long_left_q;
       end else if (step_end) begin
@@ -237,6 +243,7 @@ module chn_lpm6_merge
         long_idx_q       <= entry_idx_q;
         long_charged_q   <= entry_charged_q;
         long_hold_q      <= hold_left_q;
+        long_first_q     <= hold_first_q;
         long_group_q     <= group_q + 1'b1;
         long_left_q      <= groups_left_q - 1'b1;
         long_present_q   <= entry_present;
@@ -247,17 +254,29 @@ module chn_lpm6_merge
         end
       end
 
-      if (alloc_merge_rsp_valid && alloc_merge_rsp_page && (hold_left_q[store_alloc_pool] != '0)) begin
-        hold_left_q[store_alloc_pool] <= hold_left_q[store_alloc_pool] - 1'b1;
+      // Pages taken from the hold, and whole pages the allocator gives back to it.
+      // Neither can arrive in the cycle an entry is taken or resumed.
+      for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+        if (!merge_delta_take && !resume) begin
+          hold_left_q[pool] <= hold_left_q[pool] + L6_HOLD_W'(alloc_merge_credit[pool]) -
+            L6_HOLD_W'(alloc_merge_rsp_valid && alloc_merge_rsp_page && (store_alloc_pool == l6_pool_t'(pool)) &&
+                       (hold_left_q[pool] != '0));
+        end
       end
     end
   end
 
   // Unused hold pages go back when the entry retires
   assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
-  assign merge_alloc_release_vrf = entry_q.vrf;
+  assign merge_alloc_release_vrf   = entry_q.vrf;
   assign merge_alloc_release_pages = hold_left_q;
-  assign merge_alloc_credit_valid = '0;
+  // The hold is refilled up to its first size while the entry runs
+  always_comb begin
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      merge_alloc_credit_valid[pool] = busy_q && entry_charged_q && !seq_intake_done &&
+                                       (hold_left_q[pool] < hold_first_q[pool]);
+    end
+  end
   assign merge_alloc_credit_vrf = entry_q.vrf;
 
   // Route counts
