@@ -43,6 +43,8 @@ module tb;
   logic                               alloc_merge_req_ready;
   l6_alloc_req_t                      merge_alloc_req;
   logic                               alloc_merge_rsp_valid;
+  logic                               alloc_merge_rsp_page;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_credit;
   logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
   logic                               merge_alloc_free_valid;
   l6_free_req_t                       merge_alloc_free;
@@ -83,11 +85,11 @@ module tb;
       .merge_alloc_req          (merge_alloc_req),
       .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
-      .alloc_merge_rsp_page     (1'b0),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
       .alloc_merge_rsp_lent     (1'b0),
       .alloc_merge_lent         ('0),
       .alloc_merge_quiet        (1'b1),
-      .alloc_merge_credit       ('0),
+      .alloc_merge_credit       (alloc_merge_credit),
       .merge_alloc_free_valid   (merge_alloc_free_valid),
       .alloc_merge_free_ready   (1'b1),
       .merge_alloc_free         (merge_alloc_free),
@@ -222,8 +224,41 @@ module tb;
 
   assign alloc_merge_req_ready = !alloc_busy;
 
+  // Hold pages of each entry as the allocator model counts them: a block that
+  // opens a page under ALLOC_HOLD takes one, a credit gives one back. Pages
+  // are booked to the entry the engine is running.
+  int hold_of   [256][L6_NUM_POOLS];
+  bit alloc_page;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_delta_take) begin
+      l6_pool_pages_t first;
+      first = delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+      for (int p = 0; p < L6_NUM_POOLS; p++) hold_of[delta_merge_idx][p] = first[p];
+    end
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      if (alloc_merge_credit[p]) hold_of[dut.entry_idx_q][p]++;
+    end
+    if (merge_alloc_release_valid) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        if (merge_alloc_release_pages[p] != hold_of[merge_delta_retire_idx][p]) begin
+          $error("release of pool %0d gives %0d hold pages, the allocator model counts %0d", p,
+                 merge_alloc_release_pages[p], hold_of[merge_delta_retire_idx][p]);
+          errors++;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     alloc_merge_rsp_valid <= 1'b0;
+    alloc_merge_rsp_page  <= 1'b0;
     if (merge_alloc_req_valid && alloc_merge_req_ready) begin
       int unsigned size;
       size = 1 << merge_alloc_req.size_class;
@@ -233,12 +268,22 @@ module tb;
         $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
         errors++;
       end
+            alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
+                   ((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0);
+      if (alloc_page) begin
+        if (hold_of[dut.entry_idx_q][merge_alloc_req.pool] == 0) begin
+          $error("pool %0d: a hold page taken with none left", merge_alloc_req.pool);
+          errors++;
+        end
+        hold_of[dut.entry_idx_q][merge_alloc_req.pool]--;
+      end
       alloc_busy = 1;
       alloc_due  = now + ALLOC_LATENCY;
     end
     if (alloc_busy && (now == alloc_due)) begin
-      alloc_merge_rsp_valid <= 1'b1;
+            alloc_merge_rsp_valid <= 1'b1;
       alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
+      alloc_merge_rsp_page  <= alloc_page;
       alloc_busy = 0;
     end
     if (merge_alloc_free_valid) begin
@@ -815,7 +860,9 @@ module tb;
     delta_merge_idx       = '0;
     delta_merge_route     = '0;
     delta_merge_charged   = 1'b0;
-    alloc_merge_rsp_valid = 1'b0;
+        alloc_merge_rsp_valid = 1'b0;
+    alloc_merge_rsp_page  = 1'b0;
+    alloc_merge_credit    = '0;
     alloc_merge_rsp_addr  = '0;
     ram_merge_rsp         = '0;
     for (int p = 0; p < L6_NUM_POOLS; p++) alloc_next[p] = (p == L6_POOL_LF1) ? 16 : 0;
