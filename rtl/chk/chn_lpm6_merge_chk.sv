@@ -35,12 +35,15 @@ module chn_lpm6_merge_chk
     input m6_access_t                                         cover_push,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic          merge_alloc_req_valid,
-    input logic          alloc_merge_req_ready,
-    input l6_alloc_req_t merge_alloc_req,
-    input logic          merge_alloc_free_valid,
-    input logic          alloc_merge_free_ready,
-    input l6_free_req_t  merge_alloc_free
+    input logic                             merge_alloc_req_valid,
+    input logic                             alloc_merge_req_ready,
+    input l6_alloc_req_t                    merge_alloc_req,
+    input logic                             merge_alloc_free_valid,
+    input logic                             store_node_start,
+    input logic                             store_lent,
+    input logic          [L6_NUM_POOLS-1:0] alloc_merge_lent,
+    input logic                             alloc_merge_free_ready,
+    input l6_free_req_t                     merge_alloc_free
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -98,6 +101,20 @@ module chn_lpm6_merge_chk
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid && !busy);
+
+  // ===========================================================================
+  // Reserve pages
+  // ===========================================================================
+
+  // Only the last node a step stores may sit in a reserve page, because only
+  // its blocks are moved back
+  a_one_lent_node :
+  assert property (@(posedge clk) disable iff (!rst_n) store_node_start |-> !store_lent);
+
+  // Every step ends with its borrowed reserve pages home
+  a_reserve_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire || (merge_delta_round_start && long_held) |-> alloc_merge_lent == '0);
 
   // ===========================================================================
   // Queues and tokens

@@ -47,11 +47,9 @@ module chn_lpm6_merge
     input  logic                              alloc_merge_rsp_valid,
     input  logic           [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
     input  logic                              alloc_merge_rsp_page,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                              alloc_merge_rsp_lent,
     input  logic           [L6_NUM_POOLS-1:0] alloc_merge_lent,
     input  logic                              alloc_merge_quiet,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic           [L6_NUM_POOLS-1:0] alloc_merge_credit,
     output logic                              merge_alloc_free_valid,
     input  logic                              alloc_merge_free_ready,
@@ -119,6 +117,22 @@ module chn_lpm6_merge
   l6_pool_t                                                     store_alloc_pool;
   logic             [        CLASS_W-1:0]                       store_alloc_class;
 
+  logic                                                         seq_store_step;
+  m6_reloc_t                                                    store_seq_reloc;
+  logic                                                         seq_reloc_start;
+  m6_reloc_t                                                    seq_reloc_rec;
+  logic                                                         reloc_seq_done;
+  logic                                                         reloc_busy;
+  logic                                                         reloc_ramq_push_valid;
+  m6_access_t                                                   reloc_ramq_push;
+  logic                                                         reloc_alloc_req_valid;
+  l6_pool_t                                                     reloc_alloc_pool;
+  logic             [        CLASS_W-1:0]                       reloc_alloc_class;
+  logic                                                         reloc_alloc_free_valid;
+  l6_free_req_t                                                 reloc_alloc_free;
+  logic                                                         store_alloc_req_valid;
+  logic                                                         store_alloc_free_valid;
+  l6_free_req_t                                                 store_alloc_free;
   logic                                                         seq_cover_start;
   logic                                                         seq_cover_delete;
   l6_route_t                                                    seq_cover_route;
@@ -285,10 +299,15 @@ module chn_lpm6_merge
   assign merge_regs_route_vrf = entry_q.vrf;
   assign merge_regs_route_add = !entry_q.del;
 
+  // The copy-back runs only while the store is idle, so the two never ask together
+  assign merge_alloc_req_valid = store_alloc_req_valid || reloc_alloc_req_valid;
   assign merge_alloc_req.vrf = entry_q.vrf;
-  assign merge_alloc_req.pool = store_alloc_pool;
-  assign merge_alloc_req.size_class = store_alloc_class;
-  assign merge_alloc_req.mode = (hold_left_q[store_alloc_pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
+  assign merge_alloc_req.pool = reloc_busy ? reloc_alloc_pool : store_alloc_pool;
+  assign merge_alloc_req.size_class = reloc_busy ? reloc_alloc_class : store_alloc_class;
+  assign merge_alloc_req.mode = reloc_busy ? ALLOC_OWN :
+                                (hold_left_q[store_alloc_pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
+  assign merge_alloc_free_valid = store_alloc_free_valid || reloc_alloc_free_valid;
+  assign merge_alloc_free = reloc_busy ? reloc_alloc_free : store_alloc_free;
 
   // ===========================================================================
   // Tokens in flight
@@ -334,12 +353,17 @@ module chn_lpm6_merge
       .build_seq_done      (build_seq_done),
       .build_seq_result    (build_result),
       .seq_store_start     (seq_store_start),
+      .seq_store_step      (seq_store_step),
       .seq_store_cmd       (seq_store_cmd),
       .seq_store_free_push (seq_store_free_push),
       .seq_store_free      (seq_store_free),
       .store_seq_done      (store_seq_done),
       .store_seq_pointer   (store_seq_pointer),
       .store_seq_group_word(store_seq_group_word),
+      .store_seq_reloc     (store_seq_reloc),
+      .seq_reloc_start     (seq_reloc_start),
+      .seq_reloc_rec       (seq_reloc_rec),
+      .reloc_seq_done      (reloc_seq_done),
       .seq_cover_start     (seq_cover_start),
       .seq_cover_delete    (seq_cover_delete),
       .seq_cover_route     (seq_cover_route),
@@ -373,12 +397,14 @@ module chn_lpm6_merge
       .clk                     (clk),
       .rst_n                   (rst_n),
       .seq_store_start         (seq_store_start),
+      .seq_store_step          (seq_store_step),
       .seq_store_cmd           (seq_store_cmd),
       .seq_store_free_push     (seq_store_free_push),
       .seq_store_free          (seq_store_free),
       .store_seq_done          (store_seq_done),
       .store_seq_pointer       (store_seq_pointer),
       .store_seq_group_word    (store_seq_group_word),
+      .store_seq_reloc         (store_seq_reloc),
       .build_store_result      (build_result),
       .build_store_heads_new   (build_heads_new),
       .build_store_count_before(build_count_before),
@@ -392,15 +418,42 @@ module chn_lpm6_merge
       .ramq_store_count        (ramq_count),
       .ramq_store_idle         (ramq_idle),
       .token_store_quiet       (token_quiet),
-      .merge_alloc_req_valid   (merge_alloc_req_valid),
+      .merge_alloc_req_valid   (store_alloc_req_valid),
       .alloc_merge_req_ready   (alloc_merge_req_ready),
       .store_alloc_pool        (store_alloc_pool),
       .store_alloc_class       (store_alloc_class),
       .alloc_merge_rsp_valid   (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr    (alloc_merge_rsp_addr),
-      .merge_alloc_free_valid  (merge_alloc_free_valid),
+      .alloc_merge_rsp_lent    (alloc_merge_rsp_lent),
+      .merge_alloc_free_valid  (store_alloc_free_valid),
       .alloc_merge_free_ready  (alloc_merge_free_ready),
-      .merge_alloc_free        (merge_alloc_free)
+      .merge_alloc_free        (store_alloc_free)
+  );
+
+  chn_lpm6_merge_reloc u_reloc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_reloc_start       (seq_reloc_start),
+      .seq_reloc_rec         (seq_reloc_rec),
+      .seq_reloc_vrf         (entry_q.vrf),
+      .reloc_seq_done        (reloc_seq_done),
+      .reloc_busy            (reloc_busy),
+      .reloc_ramq_push_valid (reloc_ramq_push_valid),
+      .reloc_ramq_push       (reloc_ramq_push),
+      .ramq_reloc_count      (ramq_count),
+      .ram_merge_rsp         (ram_merge_rsp),
+      .ramq_reloc_idle       (ramq_idle),
+      .alloc_merge_lent      (alloc_merge_lent),
+      .alloc_merge_quiet     (alloc_merge_quiet),
+      .reloc_alloc_req_valid (reloc_alloc_req_valid),
+      .alloc_merge_req_ready (alloc_merge_req_ready),
+      .reloc_alloc_pool      (reloc_alloc_pool),
+      .reloc_alloc_class     (reloc_alloc_class),
+      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
+      .reloc_alloc_free_valid(reloc_alloc_free_valid),
+      .alloc_merge_free_ready(alloc_merge_free_ready),
+      .reloc_alloc_free      (reloc_alloc_free)
   );
 
   chn_lpm6_merge_cover u_cover (
@@ -449,6 +502,10 @@ module chn_lpm6_merge
       if (cover_ramq_push_valid && (cover_ramq_push.ram == l6_ram_t'(r))) begin
         push_valid = 1'b1;
         push       = cover_ramq_push;
+      end
+      if (reloc_ramq_push_valid && (reloc_ramq_push.ram == l6_ram_t'(r))) begin
+        push_valid = 1'b1;
+        push       = reloc_ramq_push;
       end
       for (int unsigned port = 0; port < 2; port++) begin
         if (store_ramq_push_valid[port] && (store_ramq_push[port].ram == l6_ram_t'(r))) begin

@@ -106,6 +106,27 @@ package chn_lpm6_merge_pkg;
   } m6_store_cmd_t;
 
   // ===========================================================================
+  // Reserve return
+  // ===========================================================================
+
+  // Blocks of the node a step stored, and the word that refers to the node:
+  // the group word of a group, the parent's pointer leaf word of a chunk
+  typedef struct packed {
+    logic                   group;
+    logic [L6_STAGE_W-1:0]  stage;
+    logic                   dense;
+    logic [M6_COUNT_W-1:0]  words;
+    logic [CLASS_W-1:0]     segment_class;
+    logic                   segment_lent;
+    logic [POOL_ADDR_W-1:0] segment_addr;
+    logic                   chunk_lent;
+    logic [POOL_ADDR_W-1:0] chunk_addr;
+    l6_ram_t                ref_ram;
+    logic [POOL_ADDR_W-1:0] ref_addr;
+    logic [1:0]             ref_lane;
+  } m6_reloc_t;
+
+  // ===========================================================================
   // Helpers
   // ===========================================================================
 

@@ -38,12 +38,19 @@ module chn_lpm6_merge_seq
 
     // Store
     output logic                seq_store_start,
+    output logic                seq_store_step,
     output m6_store_cmd_t       seq_store_cmd,
     output logic          [1:0] seq_store_free_push,
     output l6_free_req_t  [1:0] seq_store_free,
     input  logic                store_seq_done,
     input  l6_leaf_t            store_seq_pointer,
     input  code_word_t          store_seq_group_word,
+    input  m6_reloc_t           store_seq_reloc,
+
+    // Reserve return
+    output logic      seq_reloc_start,
+    output m6_reloc_t seq_reloc_rec,
+    input  logic      reloc_seq_done,
 
     // Cover rewrite
     output logic      seq_cover_start,
@@ -80,7 +87,9 @@ module chn_lpm6_merge_seq
     ST_COMMIT_WAIT,
     ST_COVERS,
     ST_COVERS_WAIT,
-    ST_FINISH
+    ST_FINISH,
+    ST_RELOC,
+    ST_RELOC_WAIT
   } state_e;
 
   // Work of the node being built
@@ -140,6 +149,8 @@ module chn_lpm6_merge_seq
   logic                                                  cover_got_q;
   logic                                                  child_read_q;
   logic                                                  collapse_check_q;
+  m6_reloc_t                                             reloc_rec_q;
+  logic                                                  reloc_done_q;
   logic                                                  covers_run_q;
 
   // New nodes and the pending commit
@@ -271,7 +282,14 @@ module chn_lpm6_merge_seq
   // verilator lint_on UNUSEDSIGNAL
   l6_leaf_word_t commit_word;
 
-  assign commit_node   = path_q[commit_target_q?(parent_index_q?2 : 1) : 1];
+  assign commit_node = path_q[commit_target_q?(parent_index_q?2 : 1) : 1];
+
+  // Parent of a stored node: the route node's parent, or that of a rebuilt parent
+  // verilator lint_off UNUSEDSIGNAL
+  m6_path_node_t reloc_parent;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign reloc_parent  = path_q[(job_q==JOB_PARENT)?(parent_index_q?2 : 1) : 1];
   assign child_pointer = m6_leaf_pointer(child_leaf_q);
 
   always_comb begin
@@ -365,8 +383,16 @@ module chn_lpm6_merge_seq
   assign seq_store_cmd        = store_cmd_q;
 
   assign seq_cover_start      = state_q == ST_COVERS;
-  assign seq_intake_done      = (state_q == ST_FINISH) && ramq_seq_idle && !cover_seq_busy;
-  assign seq_intake_present   = present_q || (covers_run_q && cover_seq_present);
+
+  // A step that placed a block in a reserve page returns the page before it ends
+  logic reloc_pending;
+
+  assign reloc_pending      = (reloc_rec_q.segment_lent || reloc_rec_q.chunk_lent) && !reloc_done_q;
+  assign seq_reloc_start    = state_q == ST_RELOC;
+  assign seq_reloc_rec      = reloc_rec_q;
+  assign seq_store_step     = state_q == ST_GROUP;
+  assign seq_intake_done    = (state_q == ST_FINISH) && ramq_seq_idle && !cover_seq_busy && !reloc_pending;
+  assign seq_intake_present = present_q || (covers_run_q && cover_seq_present);
 
   // Frees of a node the decision replaces or removes
   logic replace_node;
@@ -437,6 +463,8 @@ module chn_lpm6_merge_seq
       child_read_q     <= 1'b0;
       collapse_check_q <= 1'b0;
       covers_run_q     <= 1'b0;
+      reloc_rec_q      <= '0;
+      reloc_done_q     <= 1'b0;
       child_leaf_q     <= '0;
       branch_stage_q   <= '0;
       commit_target_q  <= 1'b0;
@@ -451,6 +479,8 @@ module chn_lpm6_merge_seq
         ST_IDLE: begin
           present_q    <= 1'b0;
           covers_run_q <= 1'b0;
+          reloc_rec_q  <= '0;
+          reloc_done_q <= 1'b0;
           if (intake_seq_start) begin
             group_q <= intake_seq_group;
             state_q <= (entry.len == '0) ? ST_DEF_READ : ST_GROUP;
@@ -491,6 +521,8 @@ module chn_lpm6_merge_seq
           path_q[0].addr  <= group_addr;
           walk_q          <= 1'b1;
           after_covers_q  <= 1'b0;
+          reloc_rec_q     <= '0;
+          reloc_done_q    <= 1'b0;
           push_count_q    <= '0;
           rsp_count_q     <= '0;
           cover_sent_q    <= 1'b0;
@@ -686,6 +718,18 @@ module chn_lpm6_merge_seq
 
         ST_STORE_WAIT: begin
           if (store_seq_done) begin
+            // Blocks and referrer of the node, should its copy sit in a reserve page
+            reloc_rec_q <= store_seq_reloc;
+            if (node_group) begin
+              reloc_rec_q.ref_ram  <= l6_ram_t'(L6_RAM_G1);
+              reloc_rec_q.ref_addr <= group_addr;
+            end else begin
+              reloc_rec_q.ref_ram <= (reloc_parent.stage == L6_STAGE_W'(1)) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(
+                  32'(reloc_parent.stage)
+              );
+              reloc_rec_q.ref_addr <= reloc_parent.leaf_addr;
+              reloc_rec_q.ref_lane <= reloc_parent.leaf_lane;
+            end
             store_cmd_q              <= '0;
             store_cmd_q.kind         <= M6_STORE_COMMIT;
             store_cmd_q.commit.write <= 1'b1;
@@ -817,6 +861,19 @@ module chn_lpm6_merge_seq
         ST_FINISH: begin
           if (seq_intake_done) begin
             state_q <= ST_IDLE;
+          end else if (reloc_pending && ramq_seq_idle && !cover_seq_busy) begin
+            state_q <= ST_RELOC;
+          end
+        end
+
+        ST_RELOC: begin
+          state_q <= ST_RELOC_WAIT;
+        end
+
+        ST_RELOC_WAIT: begin
+          if (reloc_seq_done) begin
+            reloc_done_q <= 1'b1;
+            state_q      <= ST_FINISH;
           end
         end
 

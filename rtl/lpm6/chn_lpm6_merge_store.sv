@@ -12,12 +12,14 @@ module chn_lpm6_merge_store
 
     // Sequencer
     input  logic                                                   seq_store_start,
+    input  logic                                                   seq_store_step,
     input  m6_store_cmd_t                                          seq_store_cmd,
     input  logic             [                1:0]                 seq_store_free_push,
     input  l6_free_req_t     [                1:0]                 seq_store_free,
     output logic                                                   store_seq_done,
     output l6_leaf_t                                               store_seq_pointer,
     output code_word_t                                             store_seq_group_word,
+    output m6_reloc_t                                              store_seq_reloc,
     // verilator lint_off UNUSEDSIGNAL
     input  m6_build_result_t                                       build_store_result,
     // verilator lint_on UNUSEDSIGNAL
@@ -43,6 +45,7 @@ module chn_lpm6_merge_store
     output logic         [    CLASS_W-1:0] store_alloc_class,
     input  logic                           alloc_merge_rsp_valid,
     input  logic         [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    input  logic                           alloc_merge_rsp_lent,
     output logic                           merge_alloc_free_valid,
     input  logic                           alloc_merge_free_ready,
     output l6_free_req_t                   merge_alloc_free
@@ -71,6 +74,8 @@ module chn_lpm6_merge_store
   m6_store_cmd_t                     cmd;
   logic          [  POOL_ADDR_W-1:0] segment_new_q;
   logic          [  POOL_ADDR_W-1:0] chunk_new_q;
+  logic                              segment_lent_q;
+  logic                              chunk_lent_q;
   logic          [   M6_COUNT_W-1:0] issue_count_q;
   logic          [   M6_COUNT_W-1:0] push_count_q;
   logic          [              1:0] inflight_q;
@@ -115,6 +120,20 @@ module chn_lpm6_merge_store
 
   assign store_seq_group_word = group_word;
   assign store_seq_pointer    = m6_pointer_leaf(cmd.stage, chunk_new_q, new_dense);
+
+  // Blocks of the last node, for the return of a lent reserve page
+  always_comb begin
+    store_seq_reloc               = '0;
+    store_seq_reloc.group         = cmd.kind == M6_STORE_GROUP;
+    store_seq_reloc.stage         = cmd.stage;
+    store_seq_reloc.dense         = new_dense;
+    store_seq_reloc.words         = new_words;
+    store_seq_reloc.segment_class = m6_segment_class(build_store_result.count);
+    store_seq_reloc.segment_lent  = segment_lent_q;
+    store_seq_reloc.segment_addr  = segment_new_q;
+    store_seq_reloc.chunk_lent    = chunk_lent_q;
+    store_seq_reloc.chunk_addr    = chunk_new_q;
+  end
 
   // ===========================================================================
   // Allocator and queue handshakes
@@ -204,17 +223,23 @@ module chn_lpm6_merge_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      segment_new_q <= '0;
-      chunk_new_q   <= '0;
-      issue_count_q <= '0;
-      push_count_q  <= '0;
-      inflight_q    <= '0;
-      chunk_count_q <= '0;
-      free_slot_q   <= '0;
-      free_count_q  <= '0;
-      free_drain_q  <= '0;
+      state_q        <= ST_IDLE;
+      segment_new_q  <= '0;
+      chunk_new_q    <= '0;
+      segment_lent_q <= 1'b0;
+      chunk_lent_q   <= 1'b0;
+      issue_count_q  <= '0;
+      push_count_q   <= '0;
+      inflight_q     <= '0;
+      chunk_count_q  <= '0;
+      free_slot_q    <= '0;
+      free_count_q   <= '0;
+      free_drain_q   <= '0;
     end else begin
+      if (seq_store_step) begin
+        segment_lent_q <= 1'b0;
+        chunk_lent_q   <= 1'b0;
+      end
       if (seq_store_free_push[0]) begin
         free_slot_q[free_count_q[2:0]] <= seq_store_free[0];
       end
@@ -251,8 +276,9 @@ module chn_lpm6_merge_store
             state_q <= ST_WAIT_SEGMENT;
           end
           if (alloc_done) begin
-            segment_new_q <= alloc_merge_rsp_addr;
-            state_q       <= (cmd.kind == M6_STORE_GROUP) ? ST_WRITE_SEGMENT : ST_ALLOC_CHUNK;
+            segment_new_q  <= alloc_merge_rsp_addr;
+            segment_lent_q <= alloc_merge_rsp_lent;
+            state_q        <= (cmd.kind == M6_STORE_GROUP) ? ST_WRITE_SEGMENT : ST_ALLOC_CHUNK;
           end
         end
 
@@ -261,8 +287,9 @@ module chn_lpm6_merge_store
             state_q <= ST_WAIT_CHUNK;
           end
           if (alloc_done) begin
-            chunk_new_q <= alloc_merge_rsp_addr;
-            state_q     <= ST_WRITE_SEGMENT;
+            chunk_new_q  <= alloc_merge_rsp_addr;
+            chunk_lent_q <= alloc_merge_rsp_lent;
+            state_q      <= ST_WRITE_SEGMENT;
           end
         end
 
