@@ -44,6 +44,9 @@ module tb;
   l6_alloc_req_t                      merge_alloc_req;
   logic                               alloc_merge_rsp_valid;
   logic                               alloc_merge_rsp_page;
+  logic                               alloc_merge_rsp_lent;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_lent;
+  logic                               alloc_merge_quiet;
   logic            [L6_NUM_POOLS-1:0] alloc_merge_credit;
   logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
   logic                               merge_alloc_free_valid;
@@ -86,9 +89,9 @@ module tb;
       .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
       .alloc_merge_rsp_page     (alloc_merge_rsp_page),
-      .alloc_merge_rsp_lent     (1'b0),
-      .alloc_merge_lent         ('0),
-      .alloc_merge_quiet        (1'b1),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
       .alloc_merge_credit       (alloc_merge_credit),
       .merge_alloc_free_valid   (merge_alloc_free_valid),
       .alloc_merge_free_ready   (1'b1),
@@ -227,8 +230,24 @@ module tb;
   // Hold pages of each entry as the allocator model counts them: a block that
   // opens a page under ALLOC_HOLD takes one, a credit gives one back. Pages
   // are booked to the entry the engine is running.
-  int hold_of   [256][L6_NUM_POOLS];
+  int hold_of [256][L6_NUM_POOLS];
   bit alloc_page;
+
+  // Reserve pages. While squeeze is set every ALLOC_RESERVE request is placed
+  // in its pool's reserve page, as when the VRF's own pages are full. Frees
+  // come home after the reclaim delay, and a lent page comes home either when
+  // its block is freed or, at random, once the step's frees are home, as when
+  // the replaced blocks left a whole page.
+  bit                squeeze = 0;
+  bit                home_random = 0;
+  bit                alloc_lent;
+  int unsigned       lent_addr      [L6_NUM_POOLS];
+  int unsigned       last_free = 0;
+  int unsigned       lends = 0;
+  bit                freed_since_lend[L6_NUM_POOLS];
+  int unsigned       returns = 0;
+
+  assign alloc_merge_quiet = (now > last_free + L6_RECLAIM_DELAY);
 
   always @(negedge clk) begin
     for (int p = 0; p < L6_NUM_POOLS; p++) begin
@@ -259,6 +278,14 @@ module tb;
   always @(posedge clk) begin
     alloc_merge_rsp_valid <= 1'b0;
     alloc_merge_rsp_page  <= 1'b0;
+    alloc_merge_rsp_lent  <= 1'b0;
+    if (now == last_free + L6_RECLAIM_DELAY) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        if (alloc_merge_lent[p] && freed_since_lend[p] && home_random && ($urandom_range(1) == 0)) begin
+          alloc_merge_lent[p] <= 1'b0;
+        end
+      end
+    end
     if (merge_alloc_req_valid && alloc_merge_req_ready) begin
       int unsigned size;
       size = 1 << merge_alloc_req.size_class;
@@ -268,7 +295,19 @@ module tb;
         $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
         errors++;
       end
-            alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
+            alloc_lent = squeeze && (merge_alloc_req.mode == ALLOC_RESERVE);
+      if (alloc_lent) begin
+        if (alloc_merge_lent[merge_alloc_req.pool]) begin
+          $error("reserve page of pool %0d lent while already lent", merge_alloc_req.pool);
+          errors++;
+        end
+        alloc_addr = 32'hc000 + (1 << l6_pool_top(merge_alloc_req.pool)) * lends;
+        lent_addr[merge_alloc_req.pool] = alloc_addr;
+        freed_since_lend[merge_alloc_req.pool] = 0;
+        alloc_merge_lent[merge_alloc_req.pool] <= 1'b1;
+        lends++;
+      end
+      alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
                    ((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0);
       if (alloc_page) begin
         if (hold_of[dut.entry_idx_q][merge_alloc_req.pool] == 0) begin
@@ -284,6 +323,7 @@ module tb;
             alloc_merge_rsp_valid <= 1'b1;
       alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
       alloc_merge_rsp_page  <= alloc_page;
+      alloc_merge_rsp_lent  <= alloc_lent;
       alloc_busy = 0;
     end
     if (merge_alloc_free_valid) begin
@@ -292,6 +332,12 @@ module tb;
         errors++;
       end
       freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
+      last_free = now;
+      freed_since_lend[merge_alloc_free.pool] = 1;
+      if (alloc_merge_lent[merge_alloc_free.pool] && (merge_alloc_free.addr == lent_addr[merge_alloc_free.pool])) begin
+        alloc_merge_lent[merge_alloc_free.pool] <= 1'b0;
+        returns++;
+      end
     end
   end
 
@@ -596,6 +642,10 @@ module tb;
   int unsigned seen_kept = 0;
   int unsigned seen_dense = 0;
   int unsigned seen_covers = 0;
+  int unsigned seen_move_group = 0;
+  int unsigned seen_move_segment = 0;
+  int unsigned seen_move_dense = 0;
+  int unsigned seen_move_chunk = 0;
 
   always @(posedge clk) begin
     if (dut.u_seq.state_q.name() == "ST_DECIDE") begin
@@ -622,6 +672,12 @@ module tb;
       else seen_collapse++;
     end
     if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
+    if (dut.u_reloc.state_q.name() == "ST_FREE") begin
+      if (dut.u_reloc.move_q.name() == "MOVE_CHUNK") seen_move_chunk++;
+      else if (dut.u_reloc.rec_q.group) seen_move_group++;
+      else if (dut.u_reloc.rec_q.dense) seen_move_dense++;
+      else seen_move_segment++;
+    end
   end
 
   // ===========================================================================
@@ -730,6 +786,10 @@ module tb;
 
     // Let the last token pass every RAM, and the replayed lookups catch up,
     // before reading back
+    if (alloc_merge_lent != '0) begin
+      $error("%s: retired with reserve pages %h still lent", label, alloc_merge_lent);
+      errors++;
+    end
     repeat (L6_LATENCY + 8) @(posedge clk);
     probe_all(vrf, prefix, len, label);
     check_all(label);
@@ -862,6 +922,8 @@ module tb;
     delta_merge_charged   = 1'b0;
         alloc_merge_rsp_valid = 1'b0;
     alloc_merge_rsp_page  = 1'b0;
+    alloc_merge_rsp_lent  = 1'b0;
+    alloc_merge_lent      = '0;
     alloc_merge_credit    = '0;
     alloc_merge_rsp_addr  = '0;
     ram_merge_rsp         = '0;
@@ -912,6 +974,20 @@ module tb;
     end
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 50, "V6-2 /56 in the dense parent");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0002, 16'h0100), 64, 51, "V6-2 sibling parting at the parent");
+
+    // Deletes whose copies go to the reserve pages and come back
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0900), 64, 0, "delete in a dense node, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 0, "/56 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0a00), 64, 0, "delete in a dense node, reserve lent");
+    squeeze = 0;
+    merge(0, 0, v6(16'h3001), 16, 67, "level-1 /16 in a group of its own");
+    merge(0, 0, v6(16'h3002), 16, 68, "second level-1 /16 in the group");
+    squeeze = 1;
+    merge(1, 0, v6(16'h3001), 16, 0, "level-1 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0b00), 64, 0, "delete in a dense node, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 0, "delete in a sparse node, reserve lent");
+    squeeze = 0;
 
     // A route above an existing deeper node, and its delete
     merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 60, "/48 for the node above");
@@ -965,6 +1041,8 @@ module tb;
       len = lens[$urandom_range(13)];
       prefix = {16'h2001, 16'h0db8, 14'h0, 2'($urandom), 12'h0, 4'($urandom), 8'($urandom), $urandom, $urandom};
       prefix[63:0] = ($urandom_range(3) == 0) ? {$urandom, $urandom} : {60'h0, 4'($urandom)};
+      squeeze     = ($urandom_range(2) == 0);
+      home_random = 1;
       if ((routes[vrf].size() != 0) && ($urandom_range(2) == 0)) begin
         int pick;
         pick = $urandom_range(routes[vrf].size() - 1);
@@ -976,12 +1054,17 @@ module tb;
 
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
+    squeeze = 0;
+    $display("reserve pages lent %0d, returned by copy-back %0d", lends, returns);
     $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
              seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
     $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
              seen_kept, seen_dense, seen_covers);
+    $display("       copy-back of a group segment %0d, sparse segment %0d, dense segment %0d, chunk %0d",
+             seen_move_group, seen_move_segment, seen_move_dense, seen_move_chunk);
     if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
-        (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0)) begin
+        (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0) ||
+        (seen_move_group == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0)) begin
       $error("a merge case was never reached");
       errors++;
       failed++;
