@@ -1031,6 +1031,15 @@ module tb;
       long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
     end
 
+    // Covers of many nodes below one route: 128 /64s parting at byte 6, then
+    // a /49 over all of them
+    for (int k = 0; k < 128; k++) begin
+      merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005, 16'(k << 8)), 64, 200 + k, "/64 below a dense branch node");
+    end
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 199, "/49 over 128 nodes");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 198, "/49 modify over 128 nodes");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 0, "/49 delete over 128 nodes");
+
     // Random churn under a few sites
     for (int k = 0; k < RANDOM_OPS; k++) begin
       int                   vrf;
