@@ -225,6 +225,18 @@ module tb;
   bit          alloc_busy = 0;
   int unsigned alloc_addr;
 
+  // Freed blocks are handed out again once the reclaim delay has passed, so a
+  // block freed while still reachable is overwritten
+  typedef struct {
+    int unsigned addr;
+    int unsigned size_class;
+    int unsigned cycle;
+  } free_block_t;
+
+  free_block_t free_list[L6_NUM_POOLS][$];
+  bit          reused;
+  int unsigned reuses = 0;
+
   assign alloc_merge_req_ready = !alloc_busy;
 
   // Hold pages of each entry as the allocator model counts them: a block that
@@ -290,7 +302,18 @@ module tb;
       int unsigned size;
       size = 1 << merge_alloc_req.size_class;
       alloc_addr = (alloc_next[merge_alloc_req.pool] + size - 1) & ~(size - 1);
-      alloc_next[merge_alloc_req.pool] = alloc_addr + size;
+      reused = 0;
+      foreach (free_list[merge_alloc_req.pool][i]) begin
+        if (!reused && (free_list[merge_alloc_req.pool][i].size_class == merge_alloc_req.size_class) &&
+            (now > free_list[merge_alloc_req.pool][i].cycle + L6_RECLAIM_DELAY)) begin
+          alloc_addr = free_list[merge_alloc_req.pool][i].addr;
+          free_list[merge_alloc_req.pool].delete(i);
+          freed[merge_alloc_req.pool].delete(alloc_addr);
+          reused = 1;
+          reuses++;
+        end
+      end
+      if (!reused) alloc_next[merge_alloc_req.pool] = alloc_addr + size;
       if (alloc_next[merge_alloc_req.pool] > 65536) begin
         $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
         errors++;
@@ -332,6 +355,10 @@ module tb;
         errors++;
       end
       freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
+      if (merge_alloc_free.addr < 16'hc000) begin
+        free_list[merge_alloc_free.pool].push_back('{addr: merge_alloc_free.addr,
+                                                    size_class: merge_alloc_free.size_class, cycle: now});
+      end
       last_free = now;
       freed_since_lend[merge_alloc_free.pool] = 1;
       if (alloc_merge_lent[merge_alloc_free.pool] && (merge_alloc_free.addr == lent_addr[merge_alloc_free.pool])) begin
@@ -1064,7 +1091,8 @@ module tb;
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
     squeeze = 0;
-    $display("reserve pages lent %0d, returned by copy-back %0d", lends, returns);
+    $display("reserve pages lent %0d, returned by copy-back %0d, blocks reused after reclaim %0d", lends, returns,
+             reuses);
     $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
              seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
     $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
