@@ -725,6 +725,7 @@ module tb;
     bit              count_add;
     int unsigned     start;
     int              errors_before;
+    int unsigned     merge_time;
     prefix = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
     fallback = longest(vrf, prefix, len);
@@ -794,7 +795,8 @@ module tb;
     flight_retire = now;
     counted   = merge_regs_route_valid;
     count_add = merge_regs_route_add;
-    if ((now - start) > merge_cycles_max) merge_cycles_max = now - start;
+    merge_time = now - start;
+    if (merge_time > merge_cycles_max) merge_cycles_max = merge_time;
     entry_count++;
 
     // Reference after the entry
@@ -822,7 +824,7 @@ module tb;
     check_all(label);
     if (errors == errors_before) passed++;
     else failed++;
-    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, now - start);
+    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, merge_time);
   endtask
 
   // A long entry with short adds offered in the rounds between its steps, as
@@ -1013,7 +1015,7 @@ module tb;
     squeeze = 1;
     merge(1, 0, v6(16'h3001), 16, 0, "level-1 delete, reserve lent");
     merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0b00), 64, 0, "delete in a dense node, reserve lent");
-    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 0, "delete in a sparse node, reserve lent");
+    
     squeeze = 0;
 
     // A route above an existing deeper node, and its delete
@@ -1041,6 +1043,10 @@ module tb;
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 72,
           "second /128 parting at byte 15");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 73, "/60 above two /128s");
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 0,
+          "delete in a sparse node, reserve lent");
+    squeeze = 0;
 
     // Long entries in group steps
     merge(0, 0, v6(16'h2000), 8, 80, "long /8 add over 4 groups");
@@ -1101,7 +1107,7 @@ module tb;
              seen_move_group, seen_move_segment, seen_move_dense, seen_move_chunk);
     if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
         (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0) ||
-        (seen_move_group == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0)) begin
+        (seen_move_group == 0) || (seen_move_segment == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0)) begin
       $error("a merge case was never reached");
       errors++;
       failed++;
