@@ -15,6 +15,7 @@ module chn_lpm6_merge_cover
     input logic      [L6_LEN_W-1:0] seq_cover_len,
     input l6_route_t                seq_cover_route,
     input logic                     seq_cover_start,
+    input logic                     token_cover_commit_ok,
 
     // Pointers in range from the builder
     input logic     build_cover_push_valid,
@@ -36,31 +37,59 @@ module chn_lpm6_merge_cover
   // Pointer queue
   // ===========================================================================
 
-  logic                     item_valid;
-  logic                     item_pop;
-  logic        [ITEM_W-1:0] item_data;
+  // Two banks of half the depth, filled and drained in turn, keep each array
+  // under the synthesis memory limit while a whole chunk's pointers fit
+  localparam int unsigned BANK_DEPTH = M6_COVER_DEPTH / 2;
+  localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+
+  logic                                       item_valid;
+  logic                                       item_pop;
+  logic        [ITEM_W-1:0]                   item_data;
+  logic                                       push_bank_q;
+  logic                                       pop_bank_q;
+  logic        [       1:0]                   bank_valid;
+  logic        [       1:0][      ITEM_W-1:0] bank_data;
   // verilator lint_off UNUSEDSIGNAL
-  l6_pointer_t              push_pointer;
-  logic                     items_ready;
-  logic        [       8:0] items_count;
+  l6_pointer_t                                push_pointer;
+  logic        [       1:0]                   bank_ready;
+  logic        [       1:0][BANK_COUNT_W-1:0] bank_count;
   // verilator lint_on UNUSEDSIGNAL
 
   assign push_pointer = m6_leaf_pointer(build_cover_push_leaf);
 
-  chn_fifo #(
-      .WIDTH(ITEM_W),
-      .DEPTH(M6_COVER_DEPTH)
-  ) u_items (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(build_cover_push_valid),
-      .push_ready(items_ready),
-      .push_data ({push_pointer.stage, push_pointer.addr}),
-      .pop_valid (item_valid),
-      .pop_ready (item_pop),
-      .pop_data  (item_data),
-      .count     (items_count)
-  );
+  for (genvar bank = 0; bank < 2; bank++) begin : g_items
+    chn_fifo #(
+        .WIDTH(ITEM_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_items (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(build_cover_push_valid && (push_bank_q == 1'(bank))),
+        .push_ready(bank_ready[bank]),
+        .push_data ({push_pointer.stage, push_pointer.addr}),
+        .pop_valid (bank_valid[bank]),
+        .pop_ready (item_pop && (pop_bank_q == 1'(bank))),
+        .pop_data  (bank_data[bank]),
+        .count     (bank_count[bank])
+    );
+  end
+
+  assign item_valid = bank_valid[pop_bank_q];
+  assign item_data  = bank_data[pop_bank_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_bank_q <= 1'b0;
+      pop_bank_q  <= 1'b0;
+    end else begin
+      if (build_cover_push_valid) begin
+        push_bank_q <= !push_bank_q;
+      end
+      if (item_pop) begin
+        pop_bank_q <= !pop_bank_q;
+      end
+    end
+  end
 
   // ===========================================================================
   // Read, rule and write of one cover at a time
@@ -108,7 +137,7 @@ module chn_lpm6_merge_cover
     if ((state_q == ST_READ) && room) begin
       cover_ramq_push_valid = 1'b1;
       cover_ramq_push       = '{write: 1'b0, ram: ram, addr: addr_q, data: '0};
-    end else if ((state_q == ST_WRITE) && room) begin
+    end else if ((state_q == ST_WRITE) && room && token_cover_commit_ok) begin
       cover_ramq_push_valid = 1'b1;
       cover_ramq_push       = '{write: 1'b1, ram: ram, addr: addr_q, data: L6_RAM_DATA_W'(word_q)};
     end
@@ -151,7 +180,7 @@ module chn_lpm6_merge_cover
           end
         end
         ST_WRITE: begin
-          if (room) begin
+          if (room && token_cover_commit_ok) begin
             state_q <= ST_IDLE;
           end
         end
