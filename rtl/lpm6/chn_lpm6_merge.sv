@@ -83,6 +83,7 @@ module chn_lpm6_merge
   logic             [    L6_NUM_RAMS-1:0]                       ramq_empty;
   logic                                                         ramq_idle;
   logic                                                         token_quiet;
+  logic                                                         token_commit_ok;
 
   logic                                                         intake_seq_start;
   l6_delta_route_t                                              entry_q;
@@ -327,6 +328,24 @@ module chn_lpm6_merge
 
   assign token_quiet = (flight_q == '0) && !fe_merge_grant;
 
+  // A token granted before the entry was taken may not have reached a RAM yet,
+  // and a lookup accepted behind it, before the entry became visible, would
+  // see a write it carries there. Writes that lookups can see therefore wait
+  // until every such token has passed the default route RAM.
+  logic [M6_FLIGHT_W-1:0] early_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_flight_q <= '0;
+    end else if (merge_delta_take || resume) begin
+      early_flight_q <= (flight_q > M6_FLIGHT_W'(1)) ? flight_q - 1'b1 : '0;
+    end else if (early_flight_q != '0) begin
+      early_flight_q <= early_flight_q - 1'b1;
+    end
+  end
+
+  assign token_commit_ok = early_flight_q == '0;
+
   // ===========================================================================
   // Sequencer, builder, store and cover rewrite
   // ===========================================================================
@@ -418,6 +437,7 @@ module chn_lpm6_merge
       .ramq_store_count        (ramq_count),
       .ramq_store_idle         (ramq_idle),
       .token_store_quiet       (token_quiet),
+      .token_store_commit_ok   (token_commit_ok),
       .merge_alloc_req_valid   (store_alloc_req_valid),
       .alloc_merge_req_ready   (alloc_merge_req_ready),
       .store_alloc_pool        (store_alloc_pool),
@@ -463,6 +483,7 @@ module chn_lpm6_merge
       .seq_cover_len         (entry_q.len),
       .seq_cover_route       (seq_cover_route),
       .seq_cover_start       (seq_cover_start),
+      .token_cover_commit_ok (token_commit_ok),
       .build_cover_push_valid(build_cover_push_valid),
       .build_cover_push_leaf (build_cover_push_leaf),
       .cover_ramq_push_valid (cover_ramq_push_valid),

@@ -37,6 +37,7 @@ module chn_lpm6_merge_store
     input  logic       [L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_store_count,
     input  logic                                               ramq_store_idle,
     input  logic                                               token_store_quiet,
+    input  logic                                               token_store_commit_ok,
 
     // Allocator
     output logic                           merge_alloc_req_valid,
@@ -200,7 +201,8 @@ module chn_lpm6_merge_store
 
     // A commit and the cover of a node that changes parent leave together, so
     // one token carries both
-    if ((state_q == ST_BARRIER) && ramq_store_idle && (!cmd.commit_cover_valid || token_store_quiet)) begin
+    if ((state_q == ST_BARRIER) && ramq_store_idle && token_store_commit_ok &&
+        (!cmd.commit_cover_valid || token_store_quiet)) begin
       store_ramq_push_valid[0] = 1'b1;
       store_ramq_push[0]       = cmd.commit;
       store_ramq_push_valid[1] = cmd.commit_cover_valid;
