@@ -594,16 +594,23 @@ module tb;
 
   // While an entry is merged its delta entry stays visible, so a lookup
   // accepted in any cycle must give the longest match of the table with the
-  // entry applied, from the trie as it stood then combined with the entry
-  bit              flight_active = 0;
-  int unsigned     flight_first;
-  int unsigned     flight_retire;
-  int              flight_vrf;
-  l6_delta_route_t flight_entry;
-  route_s          flight_after[$];
-  bit [127:0]      flight_addr[8];
+  // entry applied, from the trie as it stood then combined with the entry. A
+  // lookup accepted before the entry was offered must see none of its writes.
+  // Entries follow each other at once, so two records are kept, one for the
+  // entry under merge and one for the entry before it.
+  localparam int unsigned FLIGHT_BEFORE = L6_CYC_RESOLVE + 2;
+
+  bit              flight_active [2];
+  int unsigned     flight_first  [2];
+  int unsigned     flight_retire [2];
+  int              flight_vrf    [2];
+  l6_delta_route_t flight_entry  [2];
+  route_s          flight_before [2][$];
+  route_s          flight_after  [2][$];
+  bit      [127:0] flight_addr   [2][8];
+  string           flight_label  [2];
+  int              flight_slot = 0;
   int unsigned     flight_probes = 0;
-  string           flight_label;
 
   function automatic l6_route_t longest_in(input route_s list[$], input bit [127:0] addr);
     l6_route_t best;
@@ -616,40 +623,57 @@ module tb;
     return best;
   endfunction
 
-  task automatic flight_probe(input int accept, input bit [127:0] addr);
+  // Result by the resolve rule: the visible entry decides when it matches
+  // and the trie has nothing as long, else the trie, else the default route
+  function automatic l6_route_t resolve_at(input int vrf, input bit [127:0] addr, input int accept,
+                                           input bit entry_visible, input l6_delta_route_t entry);
     l6_route_t trie;
+    trie = trie_lookup(vrf, addr, accept, 1'b0);
+    if (entry_visible && (int'(entry.vrf) == vrf) && (((addr ^ entry.prefix) & mask_of(entry.len)) == '0) &&
+        (!trie.valid || (trie.len <= entry.len))) begin
+      return entry.del ? entry.fallback : '{valid: 1'b1, len: entry.len, nh: entry.nh};
+    end
+    if (trie.valid) return trie;
+    return l6_route_t'(read_at(L6_RAM_DEF, vrf, accept));
+  endfunction
+
+  task automatic flight_probe(input int slot, input int accept, input bit [127:0] addr);
     l6_route_t got;
     l6_route_t want;
-    bit        delta_match;
-    trie = trie_lookup(flight_vrf, addr, accept, 1'b0);
-    delta_match = (accept <= int'(flight_retire)) &&
-                  (((addr ^ flight_entry.prefix) & mask_of(flight_entry.len)) == '0);
-    if (delta_match && (!trie.valid || (trie.len <= flight_entry.len))) begin
-      got = flight_entry.del ? flight_entry.fallback : '{valid: 1'b1, len: flight_entry.len, nh: flight_entry.nh};
-    end else if (trie.valid) begin
-      got = trie;
+    int        other;
+    other = 1 - slot;
+    if (accept < int'(flight_first[slot])) begin
+      got  = resolve_at(flight_vrf[slot], addr, accept,
+                        (accept >= int'(flight_first[other])) && (accept <= int'(flight_retire[other])),
+                        flight_entry[other]);
+      want = longest_in(flight_before[slot], addr);
     end else begin
-      got = l6_route_t'(read_at(L6_RAM_DEF, flight_vrf, accept));
+      got  = resolve_at(flight_vrf[slot], addr, accept, accept <= int'(flight_retire[slot]), flight_entry[slot]);
+      want = longest_in(flight_after[slot], addr);
     end
-    want = longest_in(flight_after, addr);
     flight_probes++;
     if (got != want) begin
       $error("%s: lookup accepted in cycle %0d on %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d",
-             flight_label, accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
+             flight_label[slot], accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
       errors++;
     end
   endtask
 
   always @(posedge clk) begin
-    if (flight_active && (now >= L6_LATENCY)) begin
-      int accept;
-      accept = now - L6_LATENCY;
-      if ((accept >= int'(flight_first)) && (accept <= int'(flight_retire) + 4) && (accept % 3 == 0)) begin
-        for (int k = 0; k < 2; k++) begin
-          flight_probe(accept, flight_addr[((accept / 3) * 2 + k) % 8]);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (flight_active[slot] && (now >= L6_LATENCY)) begin
+        int accept;
+        int start;
+        accept = now - L6_LATENCY;
+        start  = int'(flight_first[slot]) - int'(FLIGHT_BEFORE);
+        if (start < int'(flight_first[1-slot])) start = int'(flight_first[1-slot]);
+        if ((accept >= start) && (accept <= int'(flight_retire[slot]) + 4) && (accept % 3 == slot)) begin
+          for (int k = 0; k < 2; k++) begin
+            flight_probe(slot, accept, flight_addr[slot][((accept/3)*2+k)%8]);
+          end
         end
+        if (accept > int'(flight_retire[slot]) + 4) flight_active[slot] = 0;
       end
-      if (accept > int'(flight_retire) + 4) flight_active = 0;
     end
   end
 
@@ -726,6 +750,7 @@ module tb;
     int unsigned     start;
     int              errors_before;
     int unsigned     merge_time;
+    int              slot;
     prefix = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
     fallback = longest(vrf, prefix, len);
@@ -744,32 +769,36 @@ module tb;
       };
     end
 
-    // Table after the entry, and the addresses looked up through its merge
-    flight_after = routes[vrf];
+    // Table before and after the entry, and the addresses looked up through
+    // its merge, in a record whose previous window has closed
+    slot = flight_slot;
+    while (flight_active[slot]) @(posedge clk);
+    flight_before[slot] = routes[vrf];
+    flight_after[slot]  = routes[vrf];
     if (del) begin
-      if (existing >= 0) flight_after.delete(existing);
+      if (existing >= 0) flight_after[slot].delete(existing);
     end else if (existing >= 0) begin
-      flight_after[existing].nh = nh;
+      flight_after[slot][existing].nh = nh;
     end else begin
-      flight_after.push_back('{prefix: prefix, len: len, nh: nh});
+      flight_after[slot].push_back('{prefix: prefix, len: len, nh: nh});
     end
-    flight_addr[0] = prefix;
-    flight_addr[1] = prefix | ~mask_of(len);
+    flight_addr[slot][0] = prefix;
+    flight_addr[slot][1] = prefix | ~mask_of(len);
     for (int k = 2; k < 8; k++) begin
       bit [127:0] noise;
       int         near;
       noise = {$urandom, $urandom, $urandom, $urandom};
       near  = (k < 5) ? len : ((len > 8 * (k - 2)) ? len - 8 * (k - 2) : 0);
-      flight_addr[k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
+      flight_addr[slot][k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
     end
 
     @(negedge clk);
-    flight_vrf     = vrf;
-    flight_entry   = entry;
-    flight_label   = label;
-    flight_first   = now;
-    flight_retire  = 32'h3fff_ffff;
-    flight_active  = 1;
+    flight_vrf[slot]    = vrf;
+    flight_entry[slot]  = entry;
+    flight_label[slot]  = label;
+    flight_first[slot]  = now;
+    flight_retire[slot] = 32'h3fff_ffff;
+    flight_active[slot] = 1;
     delta_merge_valid   = 1'b1;
     delta_merge_idx     = DELTA_IDX_W'(entry_count);
     delta_merge_route   = entry;
@@ -792,7 +821,8 @@ module tb;
       $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
       errors++;
     end
-    flight_retire = now;
+    flight_retire[slot] = now;
+    flight_slot = 1 - slot;
     counted   = merge_regs_route_valid;
     count_add = merge_regs_route_add;
     merge_time = now - start;
@@ -811,15 +841,14 @@ module tb;
         errors++;
       end
     end
-    routes[vrf] = flight_after;
+    routes[vrf] = flight_after[slot];
 
-    // Let the last token pass every RAM, and the replayed lookups catch up,
-    // before reading back
+    // Every write has been performed once the entry retires, so the trie is
+    // read back at once and the next entry follows while tokens are in flight
     if (alloc_merge_lent != '0) begin
       $error("%s: retired with reserve pages %h still lent", label, alloc_merge_lent);
       errors++;
     end
-    repeat (L6_LATENCY + 8) @(posedge clk);
     probe_all(vrf, prefix, len, label);
     check_all(label);
     if (errors == errors_before) passed++;
@@ -1097,6 +1126,7 @@ module tb;
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
     squeeze = 0;
+    while (flight_active[0] || flight_active[1]) @(posedge clk);
     $display("reserve pages lent %0d, returned by copy-back %0d, blocks reused after reclaim %0d", lends, returns,
              reuses);
     $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
