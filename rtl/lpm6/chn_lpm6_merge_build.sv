@@ -138,11 +138,8 @@ module chn_lpm6_merge_build
   l6_leaf_t                       new_leaf_c;
   logic                           in_range_c;
   logic                           old_pointer_c;
-  logic                           new_pointer_c;
   logic                           old_len_match_c;
-  logic                           head_c;
   logic                           last_c;
-  logic          [          15:0] block_mask_c;
   logic          [M6_COUNT_W-1:0] count_q;
   logic          [M6_COUNT_W-1:0] count_next;
   l6_leaf_t                       previous_leaf_q;
@@ -187,22 +184,58 @@ module chn_lpm6_merge_build
     end
   end
 
+  // ===========================================================================
+  // Join and packing, stage d
+  // ===========================================================================
+
+  // The rule and the pointer set are registered, so the join and the leaf
+  // count start a cycle of their own
+  logic                  stream_valid_d;
+  logic     [HEAD_W-1:0] stream_position_d;
+  l6_leaf_t              new_leaf_d;
+  logic                  in_range_d;
+  logic                  changed_d;
+  logic                  present_d;
+  logic                  last_d;
+  logic                  new_pointer_d;
+  logic                  head_d;
+  logic                  block_start_d;
+  logic     [      15:0] block_mask_c;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_valid_d <= 1'b0;
+    end else begin
+      stream_valid_d <= stream_valid_c;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stream_position_d <= stream_position_c;
+    new_leaf_d        <= new_leaf_c;
+    in_range_d        <= in_range_c;
+    changed_d         <= new_leaf_c != old_leaf_c;
+    present_d         <= in_range_c && old_len_match_c;
+    last_d            <= last_c;
+    block_start_d     <= (new_leaf_c.kind == LEAF_ROUTE) && ((16'(stream_position_c) & block_mask_c) == '0);
+  end
+
   // Equal neighbours join only inside one block of their own route, and every
   // pointer is an interval of its own
-  assign new_pointer_c = new_leaf_c.kind[1];
+  assign new_pointer_d = new_leaf_d.kind[1];
   assign block_mask_c = (16'd1 << (seq_build_cfg.level_top - new_leaf_c.data[NH_W+:L6_LEN_W])) - 16'd1;
-  assign head_c = (stream_position_c == '0) || new_pointer_c || previous_leaf_q.kind[1] ||
-                  (new_leaf_c != previous_leaf_q) ||
-                  ((new_leaf_c.kind == LEAF_ROUTE) && ((16'(stream_position_c) & block_mask_c) == '0));
-  assign count_next = count_q + M6_COUNT_W'(head_c);
+  assign head_d = (stream_position_d == '0) || new_pointer_d || previous_leaf_q.kind[1] ||
+                  (new_leaf_d != previous_leaf_q) ||
+                  block_start_d;
+  assign count_next = count_q + M6_COUNT_W'(head_d);
 
   always_comb begin
     pack_next = pack_q;
-    if (head_c) begin
+    if (head_d) begin
       if (count_q[1:0] == 2'd0) begin
         pack_next = '0;
       end
-      pack_next[count_q[1:0]] = new_leaf_c;
+      pack_next[count_q[1:0]] = new_leaf_d;
     end
   end
 
@@ -221,7 +254,7 @@ module chn_lpm6_merge_build
       done_q                 <= 1'b0;
       build_cover_push_valid <= 1'b0;
     end else begin
-      done_q                 <= stream_valid_c && last_c;
+      done_q                 <= stream_valid_d && last_d;
       build_cover_push_valid <= stream_valid_c && in_range_c && old_pointer_c;
     end
   end
@@ -236,34 +269,34 @@ module chn_lpm6_merge_build
       pack_q          <= '0;
       result_q        <= '0;
       previous_leaf_q <= '0;
-    end else if (stream_valid_c) begin
-      heads_new_q[stream_position_c] <= head_c;
+    end else if (stream_valid_d) begin
+      heads_new_q[stream_position_d] <= head_d;
       count_q                        <= count_next;
       pack_q                         <= pack_next;
-      previous_leaf_q                <= new_leaf_c;
-      if (stream_position_c[3:0] == 4'd0) begin
-        count_before_q[stream_position_c[7:4]] <= count_q;
+      previous_leaf_q                <= new_leaf_d;
+      if (stream_position_d[3:0] == 4'd0) begin
+        count_before_q[stream_position_d[7:4]] <= count_q;
       end
-      if (head_c && (count_q < M6_COUNT_W'(SPARSE_HEADS))) begin
-        sparse_head_q[count_q[2:0]] <= stream_position_c;
+      if (head_d && (count_q < M6_COUNT_W'(SPARSE_HEADS))) begin
+        sparse_head_q[count_q[2:0]] <= stream_position_d;
       end
-      if (new_leaf_c != old_leaf_c) begin
+      if (changed_d) begin
         result_q.changed <= 1'b1;
       end
-      if (new_leaf_c.kind != LEAF_EMPTY) begin
+      if (new_leaf_d.kind != LEAF_EMPTY) begin
         result_q.occupied <= 1'b1;
       end
-      if (new_leaf_c.kind == LEAF_ROUTE) begin
+      if (new_leaf_d.kind == LEAF_ROUTE) begin
         result_q.routes <= 1'b1;
       end
-      if (new_pointer_c) begin
-        result_q.pointer_leaf     <= new_leaf_c;
-        result_q.pointer_in_range <= in_range_c;
+      if (new_pointer_d) begin
+        result_q.pointer_leaf     <= new_leaf_d;
+        result_q.pointer_in_range <= in_range_d;
         if (result_q.pointers != 2'd2) begin
           result_q.pointers <= result_q.pointers + 1'b1;
         end
       end
-      if (in_range_c && old_len_match_c) begin
+      if (present_d) begin
         result_q.present <= 1'b1;
       end
       result_q.count <= count_next;
@@ -288,7 +321,7 @@ module chn_lpm6_merge_build
   logic [               2:0] read_valid_q;
 
   // Each packed word is written when full, and the partial word at the end
-  assign pack_write = stream_valid_c && ((head_c && (count_q[1:0] == 2'd3)) || last_c);
+  assign pack_write = stream_valid_d && ((head_d && (count_q[1:0] == 2'd3)) || last_d);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

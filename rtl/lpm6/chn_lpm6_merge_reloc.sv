@@ -54,6 +54,7 @@ module chn_lpm6_merge_reloc
     ST_BARRIER,
     ST_REF_READ,
     ST_REF_WAIT,
+    ST_REF_EDIT,
     ST_REF_WRITE,
     ST_DRAIN,
     ST_FREE,
@@ -94,29 +95,45 @@ module chn_lpm6_merge_reloc
   logic      [  POOL_ADDR_W-1:0] ref_addr;
   logic      [      CLASS_W-1:0] block_class;
 
-  assign pool = (move_q == MOVE_CHUNK) ? l6_pool_chunk(
-      32'(rec_q.stage)
-  ) : rec_q.group ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(
-      32'(rec_q.stage)
-  );
-  assign block_ram = (move_q == MOVE_CHUNK) ? l6_ram_chunk(
-      32'(rec_q.stage)
-  ) : rec_q.group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(
-      32'(rec_q.stage)
-  );
+  // Pool and RAM numbers of the record are registered at the start, so the
+  // pushes select among registers
+  l6_pool_t                      segment_pool_q;
+  l6_pool_t                      chunk_pool_q;
+  l6_ram_t                       segment_ram_q;
+  l6_ram_t                       chunk_ram_q;
+  l6_ram_t                       cover_ram_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_pool_q <= '0;
+      chunk_pool_q   <= '0;
+      segment_ram_q  <= '0;
+      chunk_ram_q    <= '0;
+      cover_ram_q    <= '0;
+    end else if ((state_q == ST_IDLE) && seq_reloc_start) begin
+      segment_pool_q <= seq_reloc_rec.group ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(32'(seq_reloc_rec.stage));
+      chunk_pool_q   <= l6_pool_chunk(32'(seq_reloc_rec.stage));
+      segment_ram_q  <= seq_reloc_rec.group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(seq_reloc_rec.stage));
+      chunk_ram_q    <= l6_ram_chunk(32'(seq_reloc_rec.stage));
+      cover_ram_q    <= l6_ram_cover(32'(seq_reloc_rec.stage));
+    end
+  end
+
+  assign pool = (move_q == MOVE_CHUNK) ? chunk_pool_q : segment_pool_q;
+  assign block_ram = (move_q == MOVE_CHUNK) ? chunk_ram_q : segment_ram_q;
   assign old_addr = (move_q == MOVE_CHUNK) ? rec_q.chunk_addr : rec_q.segment_addr;
   assign copy_words = (move_q == MOVE_CHUNK) ? (rec_q.dense ? M6_COUNT_W'(4) : M6_COUNT_W'(1)) : rec_q.words;
   assign block_class = (move_q == MOVE_CHUNK) ?
                        (rec_q.dense ? CLASS_W'(M6_CLASS_DENSE) : CLASS_W'(M6_CLASS_SPARSE)) : rec_q.segment_class;
 
   // A moved chunk takes its cover word along
-  assign copy_ram = cover_q ? l6_ram_cover(32'(rec_q.stage)) : block_ram;
+  assign copy_ram = cover_q ? cover_ram_q : block_ram;
 
   // The referrer of a segment is the group word or the chunk words, that of
   // a chunk its parent's pointer leaf word
   assign ref_words = ((move_q == MOVE_SEGMENT) && !rec_q.group && rec_q.dense) ? M6_COUNT_W'(4) : M6_COUNT_W'(1);
-  assign ref_ram = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? l6_ram_chunk(32'(rec_q.stage)) : rec_q.ref_ram;
-  assign ref_addr = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? (rec_q.chunk_addr + POOL_ADDR_W'(word_q)) :
+  assign ref_ram = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? chunk_ram_q : rec_q.ref_ram;
+  assign ref_addr = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? (rec_q.chunk_addr | POOL_ADDR_W'(word_q)) :
                     rec_q.ref_addr;
 
   // ===========================================================================
@@ -126,7 +143,8 @@ module chn_lpm6_merge_reloc
   logic [L6_RAM_DATA_W-1:0] ref_rsp;
   logic [L6_RAM_DATA_W-1:0] ref_new;
 
-  assign ref_rsp = ram_merge_rsp[ref_ram].rdata;
+  // The referrer is edited from its registered read data
+  assign ref_rsp = data_q;
 
   code_word_t    ref_code;
   sparse_word_t  ref_sparse;
@@ -183,7 +201,7 @@ module chn_lpm6_merge_reloc
         reloc_ramq_push = '{
             write: 1'b0,
             ram: copy_ram,
-            addr: cover_q ? old_addr : old_addr + POOL_ADDR_W'(word_q),
+            addr: cover_q ? old_addr : old_addr | POOL_ADDR_W'(word_q),
             data: '0
         };
       end
@@ -192,7 +210,7 @@ module chn_lpm6_merge_reloc
         reloc_ramq_push = '{
             write: 1'b1,
             ram: copy_ram,
-            addr: cover_q ? new_addr_q : new_addr_q + POOL_ADDR_W'(word_q),
+            addr: cover_q ? new_addr_q : new_addr_q | POOL_ADDR_W'(word_q),
             data: data_q
         };
       end
@@ -256,14 +274,12 @@ module chn_lpm6_merge_reloc
           cover_q <= 1'b0;
           if (segment_todo_q) begin
             segment_todo_q <= 1'b0;
-            move_q <= MOVE_SEGMENT;
-            state_q <= alloc_merge_lent[rec_q.group?l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(
-                32'(rec_q.stage)
-            )] ? ST_ALLOC : ST_PICK;
+            move_q         <= MOVE_SEGMENT;
+            state_q        <= alloc_merge_lent[segment_pool_q] ? ST_ALLOC : ST_PICK;
           end else if (chunk_todo_q) begin
             chunk_todo_q <= 1'b0;
             move_q       <= MOVE_CHUNK;
-            state_q      <= alloc_merge_lent[l6_pool_chunk(32'(rec_q.stage))] ? ST_ALLOC : ST_PICK;
+            state_q      <= alloc_merge_lent[chunk_pool_q] ? ST_ALLOC : ST_PICK;
           end else begin
             state_q <= ST_HOME;
           end
@@ -324,9 +340,14 @@ module chn_lpm6_merge_reloc
 
         ST_REF_WAIT: begin
           if (ram_merge_rsp[ref_ram].valid) begin
-            data_q  <= ref_new;
-            state_q <= ST_REF_WRITE;
+            data_q  <= ram_merge_rsp[ref_ram].rdata;
+            state_q <= ST_REF_EDIT;
           end
+        end
+
+        ST_REF_EDIT: begin
+          data_q  <= ref_new;
+          state_q <= ST_REF_WRITE;
         end
 
         ST_REF_WRITE: begin

@@ -72,6 +72,7 @@ module chn_lpm6_merge_seq
     ST_HEADER_READ,
     ST_HEADER_WAIT,
     ST_DECODE,
+    ST_LEAF_ADDR,
     ST_LEAF_READ,
     ST_LEAF_WAIT,
     ST_STEP,
@@ -191,17 +192,54 @@ module chn_lpm6_merge_seq
   logic    [M6_POSITIONS-1:0] decoded_heads;
   logic    [  M6_COUNT_W-1:0] decoded_count;
   logic    [ POOL_ADDR_W-1:0] decoded_base;
+  // The decode's own path outputs are replaced by the two-cycle pick below
+  // verilator lint_off UNUSEDSIGNAL
   logic    [ POOL_ADDR_W-1:0] path_addr;
   logic    [             1:0] path_lane;
+  // verilator lint_on UNUSEDSIGNAL
   logic    [ POOL_ADDR_W-1:0] group_addr;
 
-  assign node_group    = node_stage_q == L6_STAGE_W'(1);
-  assign header_ram    = node_group ? l6_ram_t'(L6_RAM_G1) : l6_ram_chunk(32'(node_stage_q));
-  assign cover_ram     = l6_ram_cover(32'(node_stage_q));
-  assign leaf_ram      = node_group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(node_stage_q));
-  assign header_words  = (!node_group && node_dense_q) ? 3'd4 : 3'd1;
-  assign old_words     = m6_segment_words(count_q);
-  assign node_position = m6_position(entry.prefix, node_stage_q);
+  assign node_group = node_stage_q == L6_STAGE_W'(1);
+  // RAM numbers follow the node's stage a cycle later, off the queue push
+  // path, and requests wait for them
+  logic    [L6_STAGE_W-1:0] ram_stage_q;
+  l6_ram_t                  header_ram_q;
+  l6_ram_t                  cover_ram_q;
+  l6_ram_t                  leaf_ram_q;
+  logic                     rams_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_stage_q  <= '0;
+      header_ram_q <= '0;
+      cover_ram_q  <= '0;
+      leaf_ram_q   <= '0;
+    end else begin
+      ram_stage_q  <= node_stage_q;
+      header_ram_q <= node_group ? l6_ram_t'(L6_RAM_G1) : l6_ram_chunk(32'(node_stage_q));
+      cover_ram_q  <= l6_ram_cover(32'(node_stage_q));
+      leaf_ram_q   <= node_group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(node_stage_q));
+    end
+  end
+
+  assign rams_ready = ram_stage_q == node_stage_q;
+  assign header_ram = header_ram_q;
+  assign cover_ram  = cover_ram_q;
+  assign leaf_ram   = leaf_ram_q;
+  assign header_words = (!node_group && node_dense_q) ? 3'd4 : 3'd1;
+  assign old_words    = m6_segment_words(count_q);
+  // The position is registered while the header words arrive, off the decode path
+  logic [HEAD_W-1:0] node_position_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_position_q <= '0;
+    end else if (state_q == ST_HEADER_WAIT) begin
+      node_position_q <= m6_position(entry.prefix, node_stage_q);
+    end
+  end
+
+  assign node_position = node_position_q;
   assign group_addr    = POOL_ADDR_W'({entry.vrf, group_q});
 
   chn_merge_decode u_decode (
@@ -216,6 +254,68 @@ module chn_lpm6_merge_seq
       .path_lane    (path_lane)
   );
 
+  // Leaf of the path position, found as a lookup does, in two cycles: the
+  // codeword and its offset are taken while the node decodes, the count and
+  // the index add follow
+  code_word_t                     path_code;
+  // verilator lint_off UNUSEDSIGNAL
+  sparse_word_t                   path_sparse;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [ CODEWORD_W-1:0] pick_bits;
+  logic         [   HEAD_W/2-1:0] pick_heads;
+  logic         [            4:0] pick_ones;
+  logic         [            4:0] pick_ones_q;
+  logic         [   OFFSET_W-1:0] pick_offset_q;
+  logic         [POOL_ADDR_W-1:0] pick_base_q;
+  logic                           pick_sparse_q;
+  logic         [   HEAD_W/2-1:0] pick_heads_q;
+  logic         [POOL_ADDR_W+1:0] leaf_index;
+
+  assign path_code = code_word_t'(header_q[node_group?2'd0 : node_position_q[7:6]]);
+  assign path_sparse = sparse_word_t'(header_q[0]);
+  assign pick_bits = path_code.codeword[node_position_q[5:4]] & ({CODEWORD_W{1'b1}} >> (4'd15 - node_position_q[3:0]));
+
+  always_comb begin
+    pick_heads = '0;
+    for (int unsigned k = 1; k < SPARSE_HEADS; k++) begin
+      if ((4'(k) < path_sparse.count) && (path_sparse.head[k] <= node_position_q)) begin
+        pick_heads = pick_heads + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_ones_q   <= '0;
+      pick_offset_q <= '0;
+      pick_base_q   <= '0;
+      pick_sparse_q <= 1'b0;
+      pick_heads_q  <= '0;
+    end else if (state_q == ST_DECODE) begin
+      pick_ones_q   <= pick_ones;
+      pick_offset_q <= path_code.offset[node_position_q[5:4]];
+      pick_base_q   <= (node_group || node_dense_q) ? path_code.base : path_sparse.base;
+      pick_sparse_q <= !node_group && !node_dense_q;
+      pick_heads_q  <= pick_heads;
+    end
+  end
+
+  always_comb begin
+    pick_ones = '0;
+    for (int unsigned b = 0; b < CODEWORD_W; b++) begin
+      pick_ones = pick_ones + 5'(pick_bits[b]);
+    end
+  end
+
+  always_comb begin
+    if (pick_sparse_q) begin
+      leaf_index = {pick_base_q, 2'b00} + (POOL_ADDR_W + 2)'(pick_heads_q);
+    end else begin
+      leaf_index = {pick_base_q, 2'b00} + (POOL_ADDR_W + 2)'(pick_offset_q) + (POOL_ADDR_W + 2)'(pick_ones_q) -
+                   (POOL_ADDR_W + 2)'(1);
+    end
+  end
+
   // ===========================================================================
   // Path compare against the prefix
   // ===========================================================================
@@ -223,19 +323,33 @@ module chn_lpm6_merge_seq
   // First byte above min(node stage, route stage) where the node's path and
   // the prefix differ
   logic [L6_STAGE_W-1:0] limit;
+  logic                  path_differs_now;
+  logic [L6_STAGE_W-1:0] differ_byte_now;
   logic                  path_differs;
   logic [L6_STAGE_W-1:0] differ_byte;
 
   assign limit = (node_stage_q < route_stage) ? node_stage_q : route_stage;
 
   always_comb begin
-    path_differs = 1'b0;
-    differ_byte  = '0;
+    path_differs_now = 1'b0;
+    differ_byte_now  = '0;
     for (int b = L6_STAGES - 1; b >= 0; b--) begin
       if ((L6_STAGE_W'(b) < limit) && (node_cover_q.path[L6_PATH_W-1-8*b-:8] != entry.prefix[L6_ADDR_W-1-8*b-:8])) begin
-        path_differs = 1'b1;
-        differ_byte  = L6_STAGE_W'(b);
+        path_differs_now = 1'b1;
+        differ_byte_now  = L6_STAGE_W'(b);
       end
+    end
+  end
+
+  // The compare is registered. The cover word lands at least a cycle before
+  // the node is decoded, so the decode sees the compare of its own path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_differs <= 1'b0;
+      differ_byte  <= '0;
+    end else begin
+      path_differs <= path_differs_now;
+      differ_byte  <= differ_byte_now;
     end
   end
 
@@ -306,9 +420,23 @@ module chn_lpm6_merge_seq
   l6_route_t      default_rsp;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign step_leaf       = path_q[0].leaf_word[path_q[0].leaf_lane];
-  assign step_pointer    = m6_leaf_pointer(step_leaf);
-  assign child_cover_ram = l6_ram_cover(32'(child_pointer.stage));
+  assign step_leaf    = path_q[0].leaf_word[path_q[0].leaf_lane];
+  assign step_pointer = m6_leaf_pointer(step_leaf);
+  // Registered like the node's RAM numbers; the child read waits a cycle for it
+  logic    [L6_STAGE_W-1:0] child_stage_q;
+  l6_ram_t                  child_cover_ram_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      child_stage_q     <= '0;
+      child_cover_ram_q <= '0;
+    end else begin
+      child_stage_q     <= child_pointer.stage;
+      child_cover_ram_q <= l6_ram_cover(32'(child_pointer.stage));
+    end
+  end
+
+  assign child_cover_ram = child_cover_ram_q;
   assign child_rsp_word  = l6_cover_word_t'(ram_merge_rsp[child_cover_ram].rdata[L6_COVER_W-1:0]);
   assign default_rsp     = l6_route_t'(ram_merge_rsp[L6_RAM_DEF].rdata[L6_ROUTE_W-1:0]);
 
@@ -332,10 +460,12 @@ module chn_lpm6_merge_seq
   logic header_issue;
   logic cover_issue;
 
-  assign header_room  = ramq_seq_count[header_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
-  assign cover_room   = ramq_seq_count[cover_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
-  assign header_issue = (state_q == ST_HEADER_READ) && (push_count_q != M6_COUNT_W'(header_words)) && header_room;
-  assign cover_issue  = (state_q == ST_HEADER_READ) && !node_group && !cover_sent_q && !header_issue && cover_room;
+  assign header_room = ramq_seq_count[header_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
+  assign cover_room = ramq_seq_count[cover_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
+  assign header_issue = (state_q == ST_HEADER_READ) && rams_ready && (push_count_q != M6_COUNT_W'(header_words)) &&
+                        header_room;
+  assign cover_issue  = (state_q == ST_HEADER_READ) && rams_ready && !node_group && !cover_sent_q && !header_issue &&
+                        cover_room;
 
   always_comb begin
     seq_ramq_push_valid = 1'b0;
@@ -349,22 +479,23 @@ module chn_lpm6_merge_seq
       ST_HEADER_READ: begin
         seq_ramq_push_valid = header_issue || cover_issue;
         seq_ramq_push.ram = header_issue ? header_ram : cover_ram;
-        seq_ramq_push.addr  = header_issue ? ((node_group ? group_addr : node_addr_q) + POOL_ADDR_W'(push_count_q)) :
+        // Blocks are aligned to their size, so a word offset is ORed in
+        seq_ramq_push.addr  = header_issue ? (node_group ? group_addr : (node_addr_q | POOL_ADDR_W'(push_count_q[1:0]))) :
                               node_addr_q;
       end
       ST_LEAF_READ: begin
-        seq_ramq_push_valid = ramq_seq_count[leaf_ram] == '0;
+        seq_ramq_push_valid = rams_ready && (ramq_seq_count[leaf_ram] == '0);
         seq_ramq_push.ram   = leaf_ram;
-        seq_ramq_push.addr  = path_addr;
+        seq_ramq_push.addr  = path_q[0].leaf_addr;
       end
       ST_SEGMENT: begin
-        seq_ramq_push_valid = (push_count_q != old_words) &&
+        seq_ramq_push_valid = rams_ready && (push_count_q != old_words) &&
                               (ramq_seq_count[leaf_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH));
         seq_ramq_push.ram = leaf_ram;
-        seq_ramq_push.addr = base_q + POOL_ADDR_W'(push_count_q);
+        seq_ramq_push.addr = base_q | POOL_ADDR_W'(push_count_q);
       end
       ST_CHILD_READ: begin
-        seq_ramq_push_valid = ramq_seq_count[child_cover_ram] == '0;
+        seq_ramq_push_valid = (child_stage_q == child_pointer.stage) && (ramq_seq_count[child_cover_ram] == '0);
         seq_ramq_push.ram   = child_cover_ram;
         seq_ramq_push.addr  = child_pointer.addr;
       end
@@ -591,15 +722,19 @@ module chn_lpm6_merge_seq
             cfg_q   <= cfg_route;
             state_q <= ST_SEGMENT;
           end else begin
-            state_q <= ST_LEAF_READ;
+            state_q <= ST_LEAF_ADDR;
           end
+        end
+
+        ST_LEAF_ADDR: begin
+          path_q[0].leaf_addr <= leaf_index[POOL_ADDR_W+1:2];
+          path_q[0].leaf_lane <= leaf_index[1:0];
+          state_q             <= ST_LEAF_READ;
         end
 
         ST_LEAF_READ: begin
           if (seq_ramq_push_valid) begin
-            path_q[0].leaf_addr <= path_addr;
-            path_q[0].leaf_lane <= path_lane;
-            state_q             <= ST_LEAF_WAIT;
+            state_q <= ST_LEAF_WAIT;
           end
         end
 
@@ -814,7 +949,7 @@ module chn_lpm6_merge_seq
             child_read_q     <= 1'b0;
             commit_cover_q   <= 1'b0;
             state_q          <= ((job_q == JOB_PARENT) || build_seq_result.changed) ? ST_STORE : ST_COVERS;
-          end else if (!child_read_q || ram_merge_rsp[child_cover_ram].valid) begin
+          end else if ((!child_read_q && (child_stage_q == child_pointer.stage)) || ram_merge_rsp[child_cover_ram].valid) begin
             collapse_check_q <= 1'b0;
             child_read_q <= 1'b0;
             store_cmd_q <= '0;

@@ -104,9 +104,28 @@ module chn_lpm6_merge_store
   assign new_dense       = build_store_result.count > M6_COUNT_W'(SPARSE_HEADS);
   assign new_words       = m6_segment_words(build_store_result.count);
   assign new_chunk_words = new_dense ? 3'd4 : 3'd1;
-  assign leaf_ram        = (cmd.kind == M6_STORE_GROUP) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(cmd.stage));
-  assign chunk_ram       = l6_ram_chunk(32'(cmd.stage));
-  assign cover_ram       = l6_ram_cover(32'(cmd.stage));
+  // RAM numbers and write addresses are registered, off the queue push path
+  l6_ram_t                   leaf_ram_q;
+  l6_ram_t                   chunk_ram_q;
+  l6_ram_t                   cover_ram_q;
+  logic    [POOL_ADDR_W-1:0] segment_write_q;
+  logic    [POOL_ADDR_W-1:0] chunk_write_q;
+
+  assign leaf_ram  = leaf_ram_q;
+  assign chunk_ram = chunk_ram_q;
+  assign cover_ram = cover_ram_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_ram_q  <= '0;
+      chunk_ram_q <= '0;
+      cover_ram_q <= '0;
+    end else if ((state_q == ST_IDLE) && seq_store_start) begin
+      leaf_ram_q  <= (cmd.kind == M6_STORE_GROUP) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(cmd.stage));
+      chunk_ram_q <= l6_ram_chunk(32'(cmd.stage));
+      cover_ram_q <= l6_ram_cover(32'(cmd.stage));
+    end
+  end
 
   chn_merge_format u_format (
       .build_heads_new   (build_store_heads_new),
@@ -179,7 +198,7 @@ module chn_lpm6_merge_store
       store_ramq_push[0] = '{
           write: 1'b1,
           ram: leaf_ram,
-          addr: segment_new_q + POOL_ADDR_W'(push_count_q),
+          addr: segment_write_q,
           data: L6_RAM_DATA_W'(build_store_read_data)
       };
     end
@@ -189,7 +208,7 @@ module chn_lpm6_merge_store
       store_ramq_push[0] = '{
           write: 1'b1,
           ram: chunk_ram,
-          addr: chunk_new_q + POOL_ADDR_W'(chunk_count_q),
+          addr: chunk_write_q,
           data: new_dense ? L6_RAM_DATA_W'(dense_word[chunk_count_q[1:0]]) : L6_RAM_DATA_W'(sparse_word)
       };
     end
@@ -225,18 +244,20 @@ module chn_lpm6_merge_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ST_IDLE;
-      segment_new_q  <= '0;
-      chunk_new_q    <= '0;
-      segment_lent_q <= 1'b0;
-      chunk_lent_q   <= 1'b0;
-      issue_count_q  <= '0;
-      push_count_q   <= '0;
-      inflight_q     <= '0;
-      chunk_count_q  <= '0;
-      free_slot_q    <= '0;
-      free_count_q   <= '0;
-      free_drain_q   <= '0;
+      state_q         <= ST_IDLE;
+      segment_new_q   <= '0;
+      chunk_new_q     <= '0;
+      segment_write_q <= '0;
+      chunk_write_q   <= '0;
+      segment_lent_q  <= 1'b0;
+      chunk_lent_q    <= 1'b0;
+      issue_count_q   <= '0;
+      push_count_q    <= '0;
+      inflight_q      <= '0;
+      chunk_count_q   <= '0;
+      free_slot_q     <= '0;
+      free_count_q    <= '0;
+      free_drain_q    <= '0;
     end else begin
       if (seq_store_step) begin
         segment_lent_q <= 1'b0;
@@ -278,9 +299,10 @@ module chn_lpm6_merge_store
             state_q <= ST_WAIT_SEGMENT;
           end
           if (alloc_done) begin
-            segment_new_q  <= alloc_merge_rsp_addr;
-            segment_lent_q <= alloc_merge_rsp_lent;
-            state_q        <= (cmd.kind == M6_STORE_GROUP) ? ST_WRITE_SEGMENT : ST_ALLOC_CHUNK;
+            segment_new_q   <= alloc_merge_rsp_addr;
+            segment_write_q <= alloc_merge_rsp_addr;
+            segment_lent_q  <= alloc_merge_rsp_lent;
+            state_q         <= (cmd.kind == M6_STORE_GROUP) ? ST_WRITE_SEGMENT : ST_ALLOC_CHUNK;
           end
         end
 
@@ -289,9 +311,10 @@ module chn_lpm6_merge_store
             state_q <= ST_WAIT_CHUNK;
           end
           if (alloc_done) begin
-            chunk_new_q  <= alloc_merge_rsp_addr;
-            chunk_lent_q <= alloc_merge_rsp_lent;
-            state_q      <= ST_WRITE_SEGMENT;
+            chunk_new_q   <= alloc_merge_rsp_addr;
+            chunk_write_q <= alloc_merge_rsp_addr;
+            chunk_lent_q  <= alloc_merge_rsp_lent;
+            state_q       <= ST_WRITE_SEGMENT;
           end
         end
 
@@ -301,7 +324,8 @@ module chn_lpm6_merge_store
             issue_count_q <= issue_count_q + 1'b1;
           end
           if (segment_push) begin
-            push_count_q <= push_count_q + 1'b1;
+            push_count_q    <= push_count_q + 1'b1;
+            segment_write_q <= segment_write_q + 1'b1;
           end
           inflight_q <= inflight_q + 2'(segment_issue) - 2'(segment_push);
           if ((push_count_q + M6_COUNT_W'(segment_push)) == new_words) begin
@@ -312,6 +336,7 @@ module chn_lpm6_merge_store
         ST_WRITE_CHUNK: begin
           if (store_ramq_push_valid[0]) begin
             chunk_count_q <= chunk_count_q + 1'b1;
+            chunk_write_q <= chunk_write_q + 1'b1;
             if ((chunk_count_q + 1'b1) == new_chunk_words) begin
               state_q <= ST_WRITE_COVER;
             end
