@@ -196,6 +196,13 @@ module chn_lpm6_merge
   assign merge_delta_round_start = seq_intake_done && entry_long;
   assign merge_delta_long_held = long_held_q;
 
+  // Unused hold pages of a short add go to a suspended long add of its VRF up
+  // to that add's first hold, and the rest back to the allocator
+  logic           long_add_held;
+  l6_pool_pages_t hold_pass;
+
+  assign long_add_held = long_suspended_q && long_charged_q && (long_entry_q.vrf == entry_q.vrf);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q           <= 1'b0;
@@ -273,9 +280,16 @@ module chn_lpm6_merge
       // Neither can arrive in the cycle an entry is taken or resumed.
       for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
         if (!merge_delta_take && !resume) begin
-          hold_left_q[pool] <= hold_left_q[pool] + L6_HOLD_W'(alloc_merge_credit[pool]) -
+          hold_left_q[pool] <= hold_left_q[pool] + L6_HOLD_W'(alloc_merge_credit[pool] && entry_charged_q) -
             L6_HOLD_W'(alloc_merge_rsp_valid && alloc_merge_rsp_page && (store_alloc_pool == l6_pool_t'(pool)) &&
                        (hold_left_q[pool] != '0));
+        end
+
+        // A suspended long add takes the refill while a delete of its VRF
+        // runs, and the unused hold of a short add of its VRF that retires
+        if (long_add_held) begin
+          long_hold_q[pool] <= long_hold_q[pool] + L6_HOLD_W'(alloc_merge_credit[pool] && !entry_charged_q) +
+                               hold_pass[pool];
         end
       end
     end
@@ -284,12 +298,29 @@ module chn_lpm6_merge
   // Unused hold pages go back when the entry retires
   assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
   assign merge_alloc_release_vrf   = entry_q.vrf;
-  assign merge_alloc_release_pages = hold_left_q;
+  always_comb begin
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      logic [L6_HOLD_W-1:0] room;
+      room            = (long_first_q[pool] > long_hold_q[pool]) ? long_first_q[pool] - long_hold_q[pool] : '0;
+      hold_pass[pool] = '0;
+      if (merge_delta_retire && !entry_long && entry_charged_q && long_add_held) begin
+        hold_pass[pool] = (hold_left_q[pool] < room) ? hold_left_q[pool] : room;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      merge_alloc_release_pages[pool] = hold_left_q[pool] - hold_pass[pool];
+    end
+  end
   // The hold is refilled up to its first size while the entry runs
   always_comb begin
     for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
-      merge_alloc_credit_valid[pool] = busy_q && entry_charged_q && !seq_intake_done &&
-                                       (hold_left_q[pool] < hold_first_q[pool]);
+      merge_alloc_credit_valid[pool] = busy_q && !seq_intake_done &&
+                                       ((entry_charged_q && (hold_left_q[pool] < hold_first_q[pool])) ||
+                                        (!entry_charged_q && long_add_held &&
+                                         (long_hold_q[pool] < long_first_q[pool])));
     end
   end
   assign merge_alloc_credit_vrf = entry_q.vrf;
