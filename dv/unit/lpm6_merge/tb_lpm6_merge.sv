@@ -242,7 +242,19 @@ module tb;
   // Hold pages of each entry as the allocator model counts them: a block that
   // opens a page under ALLOC_HOLD takes one, a credit gives one back. Pages
   // are booked to the entry the engine is running.
-  int hold_of [256][L6_NUM_POOLS];
+  int             hold_of   [256][L6_NUM_POOLS];
+  bit             charged_of[256];
+  bit [VRF_W-1:0] vrf_of    [256];
+  bit             long_held = 0;
+  int             long_idx = 0;
+  l6_pool_pages_t long_first;
+  int unsigned    passes = 0;
+  int unsigned    long_credits = 0;
+  // Set while a long add is merged with short entries in its rounds: every
+  // allocation under ALLOC_HOLD then takes a hold page, as when the VRF's own
+  // pages are full, and credits go only to deletes, so the long add's used
+  // pages stay open for the hold that short adds pass on
+  bit             credits_to_deletes = 0;
   bit alloc_page;
 
   // Reserve pages. While squeeze is set every ALLOC_RESERVE request is placed
@@ -263,7 +275,8 @@ module tb;
 
   always @(negedge clk) begin
     for (int p = 0; p < L6_NUM_POOLS; p++) begin
-      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0);
+      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0) &&
+                              (!credits_to_deletes || !dut.entry_charged_q);
     end
   end
 
@@ -272,19 +285,49 @@ module tb;
       l6_pool_pages_t first;
       first = delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
       for (int p = 0; p < L6_NUM_POOLS; p++) hold_of[delta_merge_idx][p] = first[p];
+      charged_of[delta_merge_idx] = delta_merge_charged;
+      vrf_of[delta_merge_idx]     = delta_merge_route.vrf;
+      if (l6_long_entry(delta_merge_route.len)) begin
+        long_idx   = delta_merge_idx;
+        long_first = first;
+        long_held  = 1;
+      end
     end
+
+    // A credit refills the running add, or a suspended long add of the same
+    // VRF while a delete runs
     for (int p = 0; p < L6_NUM_POOLS; p++) begin
-      if (alloc_merge_credit[p]) hold_of[dut.entry_idx_q][p]++;
-    end
-    if (merge_alloc_release_valid) begin
-      for (int p = 0; p < L6_NUM_POOLS; p++) begin
-        if (merge_alloc_release_pages[p] != hold_of[merge_delta_retire_idx][p]) begin
-          $error("release of pool %0d gives %0d hold pages, the allocator model counts %0d", p,
-                 merge_alloc_release_pages[p], hold_of[merge_delta_retire_idx][p]);
-          errors++;
+      if (alloc_merge_credit[p]) begin
+        if (charged_of[dut.entry_idx_q]) hold_of[dut.entry_idx_q][p]++;
+        else begin
+          hold_of[long_idx][p]++;
+          long_credits++;
         end
       end
     end
+
+    // A short add that retires passes its unused hold to a suspended long add
+    // of its VRF, up to that add's first hold
+    if (merge_alloc_release_valid) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        int give;
+        give = 0;
+        if (long_held && (merge_delta_retire_idx != long_idx) && charged_of[long_idx] &&
+            (vrf_of[long_idx] == vrf_of[merge_delta_retire_idx])) begin
+          give = long_first[p] - hold_of[long_idx][p];
+          if (give < 0) give = 0;
+          if (give > hold_of[merge_delta_retire_idx][p]) give = hold_of[merge_delta_retire_idx][p];
+          if (give != 0) passes++;
+        end
+        if (merge_alloc_release_pages[p] != hold_of[merge_delta_retire_idx][p] - give) begin
+          $error("release of pool %0d gives %0d hold pages, the allocator model counts %0d", p,
+                 merge_alloc_release_pages[p], hold_of[merge_delta_retire_idx][p] - give);
+          errors++;
+        end
+        hold_of[long_idx][p] += give;
+      end
+    end
+    if (merge_delta_retire && long_held && (merge_delta_retire_idx == long_idx)) long_held = 0;
   end
 
   always @(posedge clk) begin
@@ -331,7 +374,8 @@ module tb;
         lends++;
       end
       alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
-                   ((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0);
+                   (((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0) ||
+                    (credits_to_deletes && (hold_of[dut.entry_idx_q][merge_alloc_req.pool] > 0)));
       if (alloc_page) begin
         if (hold_of[dut.entry_idx_q][merge_alloc_req.pool] == 0) begin
           $error("pool %0d: a hold page taken with none left", merge_alloc_req.pool);
@@ -910,8 +954,17 @@ module tb;
           delta_merge_route.vrf    = VRF_W'(vrf);
           delta_merge_route.prefix = shorts[next].prefix & mask_of(shorts[next].len);
           delta_merge_route.len    = L6_LEN_W'(shorts[next].len);
-          delta_merge_route.nh     = NH_W'(shorts[next].nh);
-          delta_merge_charged = 1'b1;
+          delta_merge_route.nh     = (shorts[next].nh < 0) ? '0 : NH_W'(shorts[next].nh);
+          delta_merge_route.del    = shorts[next].nh < 0;
+          if (shorts[next].nh < 0) begin
+            int covering;
+            covering = longest(vrf, delta_merge_route.prefix, shorts[next].len);
+            if (covering >= 0) begin
+              delta_merge_route.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][covering].len),
+                                             nh: NH_W'(routes[vrf][covering].nh)};
+            end
+          end
+          delta_merge_charged = shorts[next].nh >= 0;
           @(posedge clk);
           while (!merge_delta_take) @(posedge clk);
           @(negedge clk);
@@ -920,8 +973,15 @@ module tb;
           entry_count++;
           applied = shorts[next];
           applied.prefix = applied.prefix & mask_of(applied.len);
-          if (find_route(vrf, applied.prefix, applied.len) < 0) routes[vrf].push_back(applied);
-          else routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
+          if (applied.nh < 0) begin
+            if (find_route(vrf, applied.prefix, applied.len) >= 0) begin
+              routes[vrf].delete(find_route(vrf, applied.prefix, applied.len));
+            end
+          end else if (find_route(vrf, applied.prefix, applied.len) < 0) begin
+            routes[vrf].push_back(applied);
+          end else begin
+            routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
+          end
           next++;
           @(negedge clk);
           round_done = 1'b1;
@@ -957,7 +1017,8 @@ module tb;
 
     // Short entries left for the round after the last step
     for (int k = next; k < shorts.size(); k++) begin
-      merge(0, vrf, shorts[k].prefix, shorts[k].len, shorts[k].nh, "short add after the long entry");
+      merge(shorts[k].nh < 0, vrf, shorts[k].prefix, shorts[k].len, (shorts[k].nh < 0) ? 0 : shorts[k].nh,
+            "short entry after the long entry");
     end
   endtask
 
@@ -1084,10 +1145,17 @@ module tb;
     begin
       route_s shorts[$];
       shorts.push_back('{prefix: v6(16'h3003, 16'h0001), len: 48, nh: 90});
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001, 16'h0100), len: 56, nh: 93});
       shorts.push_back('{prefix: v6(16'h3000, 16'h0002), len: 32, nh: 91});
       shorts.push_back('{prefix: v6(16'h3001, 16'h0002, 16'h0003, 16'h0004), len: 64, nh: 92});
-      shorts.push_back('{prefix: v6(16'h3003, 16'h0001, 16'h0100), len: 56, nh: 93});
+      credits_to_deletes = 1;
       long_with_rounds(0, 0, v6(16'h3000), 8, 94, shorts, "long /8 add with short adds in its rounds");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), len: 64, nh: -1});
+      shorts.push_back('{prefix: v6(16'h3004, 16'h0006), len: 40, nh: 96});
+      shorts.push_back('{prefix: v6(16'h2001, 16'h0db8, 16'h0001, 16'h0400), len: 64, nh: -1});
+      long_with_rounds(0, 0, v6(16'h4400), 8, 97, shorts, "long /8 add with short deletes in its rounds");
+      credits_to_deletes = 0;
       shorts.delete();
       shorts.push_back('{prefix: v6(16'h3002, 16'h0005), len: 40, nh: 95});
       long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
@@ -1129,6 +1197,7 @@ module tb;
     while (flight_active[0] || flight_active[1]) @(posedge clk);
     $display("reserve pages lent %0d, returned by copy-back %0d, blocks reused after reclaim %0d", lends, returns,
              reuses);
+    $display("hold pages passed to a long add %0d, credits to a long add %0d", passes, long_credits);
     $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
              seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
     $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
@@ -1137,7 +1206,8 @@ module tb;
              seen_move_group, seen_move_segment, seen_move_dense, seen_move_chunk);
     if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
         (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0) ||
-        (seen_move_group == 0) || (seen_move_segment == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0)) begin
+        (seen_move_group == 0) || (seen_move_segment == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0) ||
+        (passes == 0) || (long_credits == 0)) begin
       $error("a merge case was never reached");
       errors++;
       failed++;
