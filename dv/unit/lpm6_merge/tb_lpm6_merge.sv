@@ -1,0 +1,1224 @@
+// =============================================================================
+// tb_lpm6_merge.sv : IPv6 merge engine unit testbench
+// =============================================================================
+
+module tb;
+  import chn_pkg::*;
+  import chn_lpm6_pkg::*;
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int unsigned NUM_VRF = 2;
+  localparam int unsigned MERGE_WATCHDOG = 400_000;
+  localparam int unsigned ALLOC_LATENCY = 3;
+  localparam int unsigned RANDOM_OPS = 150;
+  localparam int unsigned RANDOM_PROBES = 24;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  logic                               merge_fe_want;
+  logic                               fe_merge_grant;
+  logic                               delta_merge_valid;
+  logic            [ DELTA_IDX_W-1:0] delta_merge_idx;
+  l6_delta_route_t                    delta_merge_route;
+  logic                               delta_merge_charged;
+  logic                               merge_delta_take;
+  logic                               merge_delta_retire;
+  logic            [ DELTA_IDX_W-1:0] merge_delta_retire_idx;
+  logic                               merge_delta_round_start;
+  logic                               merge_delta_long_held;
+  logic                               round_done = 1'b1;
+  l6_ram_req_t     [ L6_NUM_RAMS-1:0] merge_ram_req;
+  logic            [ L6_NUM_RAMS-1:0] ram_merge_pop;
+  l6_ram_rsp_t     [ L6_NUM_RAMS-1:0] ram_merge_rsp;
+  logic                               merge_alloc_req_valid;
+  logic                               alloc_merge_req_ready;
+  l6_alloc_req_t                      merge_alloc_req;
+  logic                               alloc_merge_rsp_valid;
+  logic                               alloc_merge_rsp_page;
+  logic                               alloc_merge_rsp_lent;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_lent;
+  logic                               alloc_merge_quiet;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_credit;
+  logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
+  logic                               merge_alloc_free_valid;
+  l6_free_req_t                       merge_alloc_free;
+  logic                               merge_alloc_release_valid;
+  logic            [       VRF_W-1:0] merge_alloc_release_vrf;
+  l6_pool_pages_t                     merge_alloc_release_pages;
+  logic            [L6_NUM_POOLS-1:0] merge_alloc_credit_valid;
+  logic            [       VRF_W-1:0] merge_alloc_credit_vrf;
+  logic                               merge_regs_done;
+  logic                               merge_regs_route_valid;
+  logic            [       VRF_W-1:0] merge_regs_route_vrf;
+  logic                               merge_regs_route_add;
+
+  chn_lpm6_merge #(
+      .NUM_VRF   (NUM_VRF),
+      .POOL_SHIFT(4)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .init_done                (1'b1),
+      .merge_fe_want            (merge_fe_want),
+      .fe_merge_grant           (fe_merge_grant),
+      .delta_merge_valid        (delta_merge_valid),
+      .delta_merge_idx          (delta_merge_idx),
+      .delta_merge_route        (delta_merge_route),
+      .delta_merge_charged      (delta_merge_charged),
+      .merge_delta_take         (merge_delta_take),
+      .merge_delta_retire       (merge_delta_retire),
+      .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (round_done),
+      .merge_ram_req            (merge_ram_req),
+      .ram_merge_pop            (ram_merge_pop),
+      .ram_merge_rsp            (ram_merge_rsp),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .alloc_merge_credit       (alloc_merge_credit),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (1'b1),
+      .merge_alloc_free         (merge_alloc_free),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .merge_regs_done          (merge_regs_done),
+      .merge_regs_route_valid   (merge_regs_route_valid),
+      .merge_regs_route_vrf     (merge_regs_route_vrf),
+      .merge_regs_route_add     (merge_regs_route_add)
+  );
+
+  // ===========================================================================
+  // Trie RAMs and merge tokens
+  // ===========================================================================
+
+  bit          [L6_RAM_DATA_W-1:0] mem             [L6_NUM_RAMS] [int unsigned];
+  int unsigned                     now = 0;
+  int unsigned                     token_issue     [          $];
+  int unsigned                     token_gap = 8;
+  int unsigned                     token_wait = 0;
+  int unsigned                     token_count = 0;
+  int                              errors = 0;
+
+  // Cycle after acceptance at which a token reaches each RAM
+  function automatic int unsigned ram_cycle(input int unsigned ram);
+    int unsigned stage;
+    if (ram == L6_RAM_G1) return 1;
+    if (ram == L6_RAM_LF1) return 5;
+    if (ram == L6_RAM_DEF) return L6_CYC_RESOLVE;
+    stage = (ram + 4) / 3;
+    return (((ram + 4) % 3) == 2) ? 12 + 7 * (stage - 2) : 8 + 7 * (stage - 2);
+  endfunction
+
+  function automatic bit [L6_RAM_DATA_W-1:0] read_ram(input int unsigned ram, input int unsigned addr);
+    return mem[ram].exists(addr) ? mem[ram][addr] : '0;
+  endfunction
+
+  // Every write with the cycle a token performed it, so a lookup accepted in
+  // any past cycle can be replayed against the words it would have read
+  typedef struct {
+    int unsigned            cycle;
+    bit [L6_RAM_DATA_W-1:0] value;
+  } version_t;
+
+  version_t history[longint][$];
+
+  function automatic longint history_key(input int unsigned ram, input int unsigned addr);
+    return (longint'(ram) << 32) | longint'(addr);
+  endfunction
+
+  function automatic bit [L6_RAM_DATA_W-1:0] read_at(input int unsigned ram, input int unsigned addr, input int accept);
+    longint key;
+    int unsigned seen;
+    if (accept < 0) return read_ram(ram, addr);
+    key  = history_key(ram, addr);
+    seen = accept + ram_cycle(ram);
+    if (!history.exists(key)) return read_ram(ram, addr);
+    for (int i = history[key].size() - 1; i >= 0; i--) begin
+      if (history[key][i].cycle < seen) return history[key][i].value;
+    end
+    return '0;
+  endfunction
+
+  // Pops are decided mid-cycle, from the queue heads the design shows
+  always @(negedge clk) begin
+    ram_merge_pop = '0;
+    foreach (token_issue[i]) begin
+      for (int unsigned r = 0; r < L6_NUM_RAMS; r++) begin
+        if ((now - token_issue[i] == ram_cycle(r)) && merge_ram_req[r].valid) begin
+          ram_merge_pop[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fe_merge_grant = merge_fe_want && (token_wait == 0);
+
+  typedef struct {
+    int unsigned            due;
+    int unsigned            ram;
+    bit [L6_RAM_DATA_W-1:0] data;
+  } response_t;
+
+  response_t responses[$];
+
+  always @(posedge clk) begin
+    for (int unsigned r = 0; r < L6_NUM_RAMS; r++) begin
+      if (ram_merge_pop[r]) begin
+        if (merge_ram_req[r].write) begin
+          if (!history.exists(history_key(r, merge_ram_req[r].addr))) begin
+            history[history_key(r, merge_ram_req[r].addr)].push_back('{cycle: 0, value: read_ram(r, merge_ram_req[r].addr)});
+          end
+          history[history_key(r, merge_ram_req[r].addr)].push_back('{cycle: now, value: merge_ram_req[r].wdata});
+          mem[r][merge_ram_req[r].addr] = merge_ram_req[r].wdata;
+        end else begin
+          responses.push_back('{due: now + 2, ram: r, data: read_ram(r, merge_ram_req[r].addr)});
+        end
+      end
+    end
+    ram_merge_rsp <= '0;
+    for (int i = responses.size() - 1; i >= 0; i--) begin
+      if (responses[i].due == now + 1) begin
+        ram_merge_rsp[responses[i].ram] <= '{valid: 1'b1, rdata: responses[i].data};
+        responses.delete(i);
+      end
+    end
+    if (fe_merge_grant) begin
+      token_issue.push_back(now + 1);
+      token_count++;
+      token_wait = token_gap - 1;
+    end else if (token_wait != 0) begin
+      token_wait--;
+    end
+    while ((token_issue.size() != 0) && (now > token_issue[0] + L6_CYC_RESOLVE + 2)) begin
+      void'(token_issue.pop_front());
+    end
+    now++;
+  end
+
+  // ===========================================================================
+  // Allocator model
+  // ===========================================================================
+
+  int unsigned alloc_next     [L6_NUM_POOLS];
+  bit          freed          [L6_NUM_POOLS] [int unsigned];
+  int unsigned alloc_due = 0;
+  bit          alloc_busy = 0;
+  int unsigned alloc_addr;
+
+  // Freed blocks are handed out again once the reclaim delay has passed, so a
+  // block freed while still reachable is overwritten
+  typedef struct {
+    int unsigned addr;
+    int unsigned size_class;
+    int unsigned cycle;
+  } free_block_t;
+
+  free_block_t free_list[L6_NUM_POOLS][$];
+  bit          reused;
+  int unsigned reuses = 0;
+
+  assign alloc_merge_req_ready = !alloc_busy;
+
+  // Hold pages of each entry as the allocator model counts them: a block that
+  // opens a page under ALLOC_HOLD takes one, a credit gives one back. Pages
+  // are booked to the entry the engine is running.
+  int             hold_of   [256][L6_NUM_POOLS];
+  bit             charged_of[256];
+  bit [VRF_W-1:0] vrf_of    [256];
+  bit             long_held = 0;
+  int             long_idx = 0;
+  l6_pool_pages_t long_first;
+  int unsigned    passes = 0;
+  int unsigned    long_credits = 0;
+  // Set while a long add is merged with short entries in its rounds: every
+  // allocation under ALLOC_HOLD then takes a hold page, as when the VRF's own
+  // pages are full, and credits go only to deletes, so the long add's used
+  // pages stay open for the hold that short adds pass on
+  bit             credits_to_deletes = 0;
+  bit alloc_page;
+
+  // Reserve pages. While squeeze is set every ALLOC_RESERVE request is placed
+  // in its pool's reserve page, as when the VRF's own pages are full. Frees
+  // come home after the reclaim delay, and a lent page comes home either when
+  // its block is freed or, at random, once the step's frees are home, as when
+  // the replaced blocks left a whole page.
+  bit                squeeze = 0;
+  bit                home_random = 0;
+  bit                alloc_lent;
+  int unsigned       lent_addr      [L6_NUM_POOLS];
+  int unsigned       last_free = 0;
+  int unsigned       lends = 0;
+  bit                freed_since_lend[L6_NUM_POOLS];
+  int unsigned       returns = 0;
+
+  assign alloc_merge_quiet = (now > last_free + L6_RECLAIM_DELAY);
+
+  always @(negedge clk) begin
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0) &&
+                              (!credits_to_deletes || !dut.entry_charged_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_delta_take) begin
+      l6_pool_pages_t first;
+      first = delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+      for (int p = 0; p < L6_NUM_POOLS; p++) hold_of[delta_merge_idx][p] = first[p];
+      charged_of[delta_merge_idx] = delta_merge_charged;
+      vrf_of[delta_merge_idx]     = delta_merge_route.vrf;
+      if (l6_long_entry(delta_merge_route.len)) begin
+        long_idx   = delta_merge_idx;
+        long_first = first;
+        long_held  = 1;
+      end
+    end
+
+    // A credit refills the running add, or a suspended long add of the same
+    // VRF while a delete runs
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      if (alloc_merge_credit[p]) begin
+        if (charged_of[dut.entry_idx_q]) hold_of[dut.entry_idx_q][p]++;
+        else begin
+          hold_of[long_idx][p]++;
+          long_credits++;
+        end
+      end
+    end
+
+    // A short add that retires passes its unused hold to a suspended long add
+    // of its VRF, up to that add's first hold
+    if (merge_alloc_release_valid) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        int give;
+        give = 0;
+        if (long_held && (merge_delta_retire_idx != long_idx) && charged_of[long_idx] &&
+            (vrf_of[long_idx] == vrf_of[merge_delta_retire_idx])) begin
+          give = long_first[p] - hold_of[long_idx][p];
+          if (give < 0) give = 0;
+          if (give > hold_of[merge_delta_retire_idx][p]) give = hold_of[merge_delta_retire_idx][p];
+          if (give != 0) passes++;
+        end
+        if (merge_alloc_release_pages[p] != hold_of[merge_delta_retire_idx][p] - give) begin
+          $error("release of pool %0d gives %0d hold pages, the allocator model counts %0d", p,
+                 merge_alloc_release_pages[p], hold_of[merge_delta_retire_idx][p] - give);
+          errors++;
+        end
+        hold_of[long_idx][p] += give;
+      end
+    end
+    if (merge_delta_retire && long_held && (merge_delta_retire_idx == long_idx)) long_held = 0;
+  end
+
+  always @(posedge clk) begin
+    alloc_merge_rsp_valid <= 1'b0;
+    alloc_merge_rsp_page  <= 1'b0;
+    alloc_merge_rsp_lent  <= 1'b0;
+    if (now == last_free + L6_RECLAIM_DELAY) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        if (alloc_merge_lent[p] && freed_since_lend[p] && home_random && ($urandom_range(1) == 0)) begin
+          alloc_merge_lent[p] <= 1'b0;
+        end
+      end
+    end
+    if (merge_alloc_req_valid && alloc_merge_req_ready) begin
+      int unsigned size;
+      size = 1 << merge_alloc_req.size_class;
+      alloc_addr = (alloc_next[merge_alloc_req.pool] + size - 1) & ~(size - 1);
+      reused = 0;
+      foreach (free_list[merge_alloc_req.pool][i]) begin
+        if (!reused && (free_list[merge_alloc_req.pool][i].size_class == merge_alloc_req.size_class) &&
+            (now > free_list[merge_alloc_req.pool][i].cycle + L6_RECLAIM_DELAY)) begin
+          alloc_addr = free_list[merge_alloc_req.pool][i].addr;
+          free_list[merge_alloc_req.pool].delete(i);
+          freed[merge_alloc_req.pool].delete(alloc_addr);
+          reused = 1;
+          reuses++;
+        end
+      end
+      if (!reused) alloc_next[merge_alloc_req.pool] = alloc_addr + size;
+      if (alloc_next[merge_alloc_req.pool] > 65536) begin
+        $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
+        errors++;
+      end
+            alloc_lent = squeeze && (merge_alloc_req.mode == ALLOC_RESERVE);
+      if (alloc_lent) begin
+        if (alloc_merge_lent[merge_alloc_req.pool]) begin
+          $error("reserve page of pool %0d lent while already lent", merge_alloc_req.pool);
+          errors++;
+        end
+        alloc_addr = 32'hc000 + (1 << l6_pool_top(merge_alloc_req.pool)) * lends;
+        lent_addr[merge_alloc_req.pool] = alloc_addr;
+        freed_since_lend[merge_alloc_req.pool] = 0;
+        alloc_merge_lent[merge_alloc_req.pool] <= 1'b1;
+        lends++;
+      end
+      alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
+                   (((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0) ||
+                    (credits_to_deletes && (hold_of[dut.entry_idx_q][merge_alloc_req.pool] > 0)));
+      if (alloc_page) begin
+        if (hold_of[dut.entry_idx_q][merge_alloc_req.pool] == 0) begin
+          $error("pool %0d: a hold page taken with none left", merge_alloc_req.pool);
+          errors++;
+        end
+        hold_of[dut.entry_idx_q][merge_alloc_req.pool]--;
+      end
+      alloc_busy = 1;
+      alloc_due  = now + ALLOC_LATENCY;
+    end
+    if (alloc_busy && (now == alloc_due)) begin
+            alloc_merge_rsp_valid <= 1'b1;
+      alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
+      alloc_merge_rsp_page  <= alloc_page;
+      alloc_merge_rsp_lent  <= alloc_lent;
+      alloc_busy = 0;
+    end
+    if (merge_alloc_free_valid) begin
+      if (freed[merge_alloc_free.pool].exists(merge_alloc_free.addr)) begin
+        $error("block %0d of pool %0d freed twice", merge_alloc_free.addr, merge_alloc_free.pool);
+        errors++;
+      end
+      freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
+      if (merge_alloc_free.addr < 16'hc000) begin
+        free_list[merge_alloc_free.pool].push_back('{addr: merge_alloc_free.addr,
+                                                    size_class: merge_alloc_free.size_class, cycle: now});
+      end
+      last_free = now;
+      freed_since_lend[merge_alloc_free.pool] = 1;
+      if (alloc_merge_lent[merge_alloc_free.pool] && (merge_alloc_free.addr == lent_addr[merge_alloc_free.pool])) begin
+        alloc_merge_lent[merge_alloc_free.pool] <= 1'b0;
+        returns++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reference routes and the trie read back
+  // ===========================================================================
+
+  typedef struct {
+    bit [127:0] prefix;
+    int         len;
+    int         nh;
+  } route_s;
+
+  route_s routes[NUM_VRF][$];
+
+  function automatic bit [127:0] mask_of(input int len);
+    return (len == 0) ? '0 : ~(128'h0) << (128 - len);
+  endfunction
+
+  function automatic int find_route(input int vrf, input bit [127:0] prefix, input int len);
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len == len) && (routes[vrf][i].prefix == prefix)) return i;
+    end
+    return -1;
+  endfunction
+
+  // Longest route of the VRF over the address, shorter than limit when given
+  function automatic int longest(input int vrf, input bit [127:0] addr, input int limit);
+    int best;
+    best = -1;
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len < limit) && (((addr ^ routes[vrf][i].prefix) & mask_of(
+              routes[vrf][i].len
+          )) == '0) && ((best < 0) || (routes[vrf][i].len > routes[vrf][best].len))) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int stage_of(input int len);
+    return (len <= 16) ? 1 : (len - 1) / 8;
+  endfunction
+
+  // Longest route of one stage over the address bits above and at the stage
+  function automatic l6_route_t expected_cover(input int vrf, input bit [127:0] addr, input int stage);
+    l6_route_t cov;
+    cov = '0;
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      if ((routes[vrf][i].len != 0) && (stage_of(
+              routes[vrf][i].len
+          ) == stage) && (((addr ^ routes[vrf][i].prefix) & mask_of(
+              routes[vrf][i].len
+          )) == '0) && (!cov.valid || (routes[vrf][i].len > cov.len))) begin
+        cov = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][i].len), nh: NH_W'(routes[vrf][i].nh)};
+      end
+    end
+    return cov;
+  endfunction
+
+  function automatic int popcount(input bit [15:0] bits);
+    int total;
+    total = 0;
+    for (int b = 0; b < 16; b++) total += bits[b];
+    return total;
+  endfunction
+
+  // Leaf of a position in a group or chunk, read as a lookup would
+  function automatic l6_leaf_t node_leaf(input int stage, input int unsigned addr, input bit dense, input int pos,
+                                         input int accept = -1);
+    code_word_t    code;
+    sparse_word_t  sparse;
+    int            index;
+    int            leaf_ram;
+    l6_leaf_word_t word;
+    leaf_ram = (stage == 1) ? L6_RAM_LF1 : l6_ram_leaf(stage);
+    if (stage == 1 || dense) begin
+      code = code_word_t
+          '(read_at((stage == 1) ? L6_RAM_G1 : l6_ram_chunk(stage), (stage == 1) ? addr : addr + (pos >> 6), accept));
+      index = code.base * 4 + code.offset[(pos>>4)&3] +
+          popcount(code.codeword[(pos>>4)&3] & ((32'd2 << (pos & 15)) - 1)) - 1;
+    end else begin
+      sparse = sparse_word_t'(read_at(l6_ram_chunk(stage), addr, accept));
+      index  = sparse.base * 4;
+      for (int k = 1; k < SPARSE_HEADS; k++) begin
+        if ((k < sparse.count) && (sparse.head[k] <= pos)) index++;
+      end
+    end
+    word = l6_leaf_word_t'(read_at(leaf_ram, index / 4, accept));
+    return word[index%4];
+  endfunction
+
+  function automatic l6_route_t leaf_route(input l6_leaf_t leaf);
+    return '{valid: leaf.kind == LEAF_ROUTE, len: leaf.data[NH_W+:L6_LEN_W], nh: leaf.data[NH_W-1:0]};
+  endfunction
+
+  // Lookup through the trie as the pipeline performs it
+  function automatic l6_route_t trie_lookup(input int vrf, input bit [127:0] addr, input int accept = -1,
+                                            input bit with_default = 1'b1);
+    l6_route_t      best;
+    l6_leaf_t       leaf;
+    l6_pointer_t    pointer;
+    l6_cover_word_t cov;
+    int             stage;
+    best  = '0;
+    stage = 1;
+    leaf  = node_leaf(1, (vrf << 10) | addr[127:118], 1'b0, addr[117:112], accept);
+    for (int depth = 0; depth < L6_STAGES; depth++) begin
+      if (leaf.kind == LEAF_ROUTE) best = leaf_route(leaf);
+      if (!leaf.kind[1]) break;
+      pointer = l6_pointer_t'(leaf.data);
+      if (pointer.stage <= stage) begin
+        $error("pointer from stage %0d to stage %0d", stage, pointer.stage);
+        errors++;
+        break;
+      end
+      stage = pointer.stage;
+      cov   = l6_cover_word_t'(read_at(l6_ram_cover(stage), pointer.addr, accept));
+      if (cov.cover_route.valid) best = cov.cover_route;
+      if (cov.path != (addr[127:8] & ~({120{1'b1}} >> (8 * stage)))) break;
+      leaf = node_leaf(stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, addr[127-8*stage-:8], accept);
+    end
+    if (!best.valid && with_default) best = l6_route_t'(read_at(L6_RAM_DEF, vrf, accept));
+    return best;
+  endfunction
+
+  function automatic l6_route_t model_lookup(input int vrf, input bit [127:0] addr);
+    int best;
+    best = longest(vrf, addr, 129);
+    if (best < 0) return '0;
+    return '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][best].len), nh: NH_W'(routes[vrf][best].nh)};
+  endfunction
+
+  task automatic probe(input int vrf, input bit [127:0] addr, input string label);
+    l6_route_t got;
+    l6_route_t want;
+    got  = trie_lookup(vrf, addr);
+    want = model_lookup(vrf, addr);
+    if (got != want) begin
+      $error("%s: VRF %0d %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d", label, vrf, addr, got.valid,
+             got.len, got.nh, want.valid, want.len, want.nh);
+      errors++;
+    end
+  endtask
+
+  // Every reachable chunk: its cover is the longest route of its parent's
+  // stage over its path, its path leads to it, and none of its blocks is freed
+  task automatic check_node(input int vrf, input int stage, input int unsigned addr, input bit dense,
+                            input bit [127:0] region, input int parent_stage, input string label);
+    l6_cover_word_t cov;
+    l6_route_t      want;
+    l6_leaf_t       leaf;
+    l6_pointer_t    pointer;
+    int             positions;
+    if (stage > 1) begin
+      cov  = l6_cover_word_t'(read_ram(l6_ram_cover(stage), addr));
+      want = expected_cover(vrf, {cov.path, 8'h00}, parent_stage);
+      if (cov.cover_route != want) begin
+        $error("%s: chunk %0d at stage %0d has cov valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d", label, addr,
+               stage, cov.cover_route.valid, cov.cover_route.len, cov.cover_route.nh, want.valid, want.len, want.nh);
+        errors++;
+      end
+      if (({cov.path, 8'h00} & mask_of(8 * parent_stage + 8)) != (region & mask_of(8 * parent_stage + 8))) begin
+        $error("%s: chunk %0d at stage %0d has a path off its parent position", label, addr, stage);
+        errors++;
+      end
+      if (freed[l6_pool_chunk(stage)].exists(addr)) begin
+        $error("%s: chunk %0d of stage %0d is reachable after its free", label, addr, stage);
+        errors++;
+      end
+      region = {cov.path, 8'h00};
+    end
+    positions = (stage == 1) ? 64 : 256;
+    for (int pos = 0; pos < positions; pos++) begin
+      leaf = node_leaf(stage, addr, dense, pos);
+      if (leaf.kind[1]) begin
+        bit [127:0] child_region;
+        pointer = l6_pointer_t'(leaf.data);
+        child_region = region;
+        if (stage == 1) child_region[117:112] = pos[5:0];
+        else child_region[127-8*stage-:8] = pos[7:0];
+        check_node(vrf, pointer.stage, pointer.addr, leaf.kind == LEAF_DENSE_PTR, child_region, stage, label);
+      end
+    end
+  endtask
+
+  task automatic check_all(input string label);
+    code_word_t group;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int g = 0; g < 1024; g++) begin
+        group = code_word_t'(read_ram(L6_RAM_G1, (vrf << 10) | g));
+        if ((group.base != 0) || (group.codeword != 64'd1) || (group.offset != {6'd1, 6'd1, 6'd1, 6'd0})) begin
+          if (freed[L6_POOL_LF1].exists(group.base)) begin
+            $error("%s: LF1 segment %0d of group %0d is reachable after its free", label, group.base, g);
+            errors++;
+          end
+          check_node(vrf, 1, (vrf << 10) | g, 1'b0, {g[9:0], 118'h0}, 0, label);
+        end
+      end
+    end
+  endtask
+
+  // Addresses worth a probe after an entry: each route's first and last
+  // address, the entry's own range, and random addresses near both
+  task automatic probe_all(input int vrf, input bit [127:0] prefix, input int len, input string label);
+    bit [127:0] addr;
+    probe(vrf, prefix, label);
+    probe(vrf, prefix | ~mask_of(len), label);
+    for (int i = 0; i < routes[vrf].size(); i++) begin
+      probe(vrf, routes[vrf][i].prefix, label);
+      probe(vrf, routes[vrf][i].prefix | ~mask_of(routes[vrf][i].len), label);
+    end
+    for (int k = 0; k < RANDOM_PROBES; k++) begin
+      addr = {$urandom, $urandom, $urandom, $urandom};
+      probe(vrf, (prefix & mask_of(len - (k % 12))) | (addr & ~mask_of(len - (k % 12))), label);
+      if (routes[vrf].size() != 0) begin
+        int pick;
+        pick = $urandom_range(routes[vrf].size() - 1);
+        probe(vrf, routes[vrf][pick].prefix | (addr & ~mask_of(routes[vrf][pick].len)), label);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Lookups through a merge
+  // ===========================================================================
+
+  // While an entry is merged its delta entry stays visible, so a lookup
+  // accepted in any cycle must give the longest match of the table with the
+  // entry applied, from the trie as it stood then combined with the entry. A
+  // lookup accepted before the entry was offered must see none of its writes.
+  // Entries follow each other at once, so two records are kept, one for the
+  // entry under merge and one for the entry before it.
+  localparam int unsigned FLIGHT_BEFORE = L6_CYC_RESOLVE + 2;
+
+  bit              flight_active [2];
+  int unsigned     flight_first  [2];
+  int unsigned     flight_retire [2];
+  int              flight_vrf    [2];
+  l6_delta_route_t flight_entry  [2];
+  route_s          flight_before [2][$];
+  route_s          flight_after  [2][$];
+  bit      [127:0] flight_addr   [2][8];
+  string           flight_label  [2];
+  int              flight_slot = 0;
+  int unsigned     flight_probes = 0;
+
+  function automatic l6_route_t longest_in(input route_s list[$], input bit [127:0] addr);
+    l6_route_t best;
+    best = '0;
+    foreach (list[i]) begin
+      if ((((addr ^ list[i].prefix) & mask_of(list[i].len)) == '0) && (!best.valid || (list[i].len > best.len))) begin
+        best = '{valid: 1'b1, len: L6_LEN_W'(list[i].len), nh: NH_W'(list[i].nh)};
+      end
+    end
+    return best;
+  endfunction
+
+  // Result by the resolve rule: the visible entry decides when it matches
+  // and the trie has nothing as long, else the trie, else the default route
+  function automatic l6_route_t resolve_at(input int vrf, input bit [127:0] addr, input int accept,
+                                           input bit entry_visible, input l6_delta_route_t entry);
+    l6_route_t trie;
+    trie = trie_lookup(vrf, addr, accept, 1'b0);
+    if (entry_visible && (int'(entry.vrf) == vrf) && (((addr ^ entry.prefix) & mask_of(entry.len)) == '0) &&
+        (!trie.valid || (trie.len <= entry.len))) begin
+      return entry.del ? entry.fallback : '{valid: 1'b1, len: entry.len, nh: entry.nh};
+    end
+    if (trie.valid) return trie;
+    return l6_route_t'(read_at(L6_RAM_DEF, vrf, accept));
+  endfunction
+
+  task automatic flight_probe(input int slot, input int accept, input bit [127:0] addr);
+    l6_route_t got;
+    l6_route_t want;
+    int        other;
+    other = 1 - slot;
+    if (accept < int'(flight_first[slot])) begin
+      got  = resolve_at(flight_vrf[slot], addr, accept,
+                        (accept >= int'(flight_first[other])) && (accept <= int'(flight_retire[other])),
+                        flight_entry[other]);
+      want = longest_in(flight_before[slot], addr);
+    end else begin
+      got  = resolve_at(flight_vrf[slot], addr, accept, accept <= int'(flight_retire[slot]), flight_entry[slot]);
+      want = longest_in(flight_after[slot], addr);
+    end
+    flight_probes++;
+    if (got != want) begin
+      $error("%s: lookup accepted in cycle %0d on %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d",
+             flight_label[slot], accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (flight_active[slot] && (now >= L6_LATENCY)) begin
+        int accept;
+        int start;
+        accept = now - L6_LATENCY;
+        start  = int'(flight_first[slot]) - int'(FLIGHT_BEFORE);
+        if (start < int'(flight_first[1-slot])) start = int'(flight_first[1-slot]);
+        if ((accept >= start) && (accept <= int'(flight_retire[slot]) + 4) && (accept % 3 == slot)) begin
+          for (int k = 0; k < 2; k++) begin
+            flight_probe(slot, accept, flight_addr[slot][((accept/3)*2+k)%8]);
+          end
+        end
+        if (accept > int'(flight_retire[slot]) + 4) flight_active[slot] = 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Merge cases reached
+  // ===========================================================================
+
+  // Counted from the sequencer's decisions, so the summary shows that every
+  // case of the walk was taken at least once
+  int unsigned seen_rebuild = 0;
+  int unsigned seen_new = 0;
+  int unsigned seen_above = 0;
+  int unsigned seen_branch = 0;
+  int unsigned seen_parent = 0;
+  int unsigned seen_removal = 0;
+  int unsigned seen_collapse = 0;
+  int unsigned seen_kept = 0;
+  int unsigned seen_dense = 0;
+  int unsigned seen_covers = 0;
+  int unsigned seen_move_group = 0;
+  int unsigned seen_move_segment = 0;
+  int unsigned seen_move_dense = 0;
+  int unsigned seen_move_chunk = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_seq.state_q.name() == "ST_DECIDE") begin
+      case (dut.u_seq.job_q.name())
+        "JOB_ROUTE": begin
+          seen_rebuild++;
+          if ((dut.u_seq.node_stage_q != 1) && !dut.build_result.occupied) seen_removal++;
+        end
+        "JOB_NEW": begin
+          if (dut.u_seq.case_q.name() == "CASE_NEW") seen_new++;
+          if (dut.u_seq.case_q.name() == "CASE_ABOVE") seen_above++;
+          if (dut.u_seq.case_q.name() == "CASE_BRANCH") seen_branch++;
+        end
+        "JOB_PARENT": seen_parent++;
+        default: ;
+      endcase
+      if ((dut.u_seq.node_stage_q != 1) && (dut.build_result.count > SPARSE_HEADS) && !dut.u_seq.node_dense_q) begin
+        seen_dense++;
+      end
+    end
+    if ((dut.u_seq.state_q.name() == "ST_CHILD_WAIT") && dut.u_seq.collapse_check_q &&
+        dut.ram_merge_rsp[dut.u_seq.child_cover_ram].valid) begin
+      if (dut.u_seq.child_cover_after.valid) seen_kept++;
+      else seen_collapse++;
+    end
+    if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
+    if (dut.u_reloc.state_q.name() == "ST_FREE") begin
+      if (dut.u_reloc.move_q.name() == "MOVE_CHUNK") seen_move_chunk++;
+      else if (dut.u_reloc.rec_q.group) seen_move_group++;
+      else if (dut.u_reloc.rec_q.dense) seen_move_dense++;
+      else seen_move_segment++;
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  int unsigned merge_cycles_max = 0;
+  int unsigned entry_count = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
+                       input string label);
+    l6_delta_route_t entry;
+    int              fallback;
+    int              existing;
+    bit              counted;
+    bit              count_add;
+    int unsigned     start;
+    int              errors_before;
+    int unsigned     merge_time;
+    int              slot;
+    prefix = prefix & mask_of(len);
+    existing = find_route(vrf, prefix, len);
+    fallback = longest(vrf, prefix, len);
+    errors_before = errors;
+    entry = '0;
+    entry.del = del;
+    entry.vrf = VRF_W'(vrf);
+    entry.prefix = prefix;
+    entry.len = L6_LEN_W'(len);
+    entry.nh = del ? '0 : NH_W'(nh);
+    if (del && (fallback >= 0)) begin
+      entry.fallback = '{
+          valid: 1'b1,
+          len: L6_LEN_W'(routes[vrf][fallback].len),
+          nh: NH_W'(routes[vrf][fallback].nh)
+      };
+    end
+
+    // Table before and after the entry, and the addresses looked up through
+    // its merge, in a record whose previous window has closed
+    slot = flight_slot;
+    while (flight_active[slot]) @(posedge clk);
+    flight_before[slot] = routes[vrf];
+    flight_after[slot]  = routes[vrf];
+    if (del) begin
+      if (existing >= 0) flight_after[slot].delete(existing);
+    end else if (existing >= 0) begin
+      flight_after[slot][existing].nh = nh;
+    end else begin
+      flight_after[slot].push_back('{prefix: prefix, len: len, nh: nh});
+    end
+    flight_addr[slot][0] = prefix;
+    flight_addr[slot][1] = prefix | ~mask_of(len);
+    for (int k = 2; k < 8; k++) begin
+      bit [127:0] noise;
+      int         near;
+      noise = {$urandom, $urandom, $urandom, $urandom};
+      near  = (k < 5) ? len : ((len > 8 * (k - 2)) ? len - 8 * (k - 2) : 0);
+      flight_addr[slot][k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
+    end
+
+    @(negedge clk);
+    flight_vrf[slot]    = vrf;
+    flight_entry[slot]  = entry;
+    flight_label[slot]  = label;
+    flight_first[slot]  = now;
+    flight_retire[slot] = 32'h3fff_ffff;
+    flight_active[slot] = 1;
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(entry_count);
+    delta_merge_route   = entry;
+    delta_merge_charged = !del;
+    start               = now;
+    @(posedge clk);
+    while (!merge_delta_take) @(posedge clk);
+    @(negedge clk);
+    delta_merge_valid = 1'b0;
+    counted = 0;
+    while (!merge_delta_retire) begin
+      @(posedge clk);
+      if (now - start > MERGE_WATCHDOG) begin
+        $error("%s: entry not retired within %0d cycles", label, MERGE_WATCHDOG);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $finish;
+      end
+    end
+    if (merge_delta_retire_idx != DELTA_IDX_W'(entry_count)) begin
+      $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
+      errors++;
+    end
+    flight_retire[slot] = now;
+    flight_slot = 1 - slot;
+    counted   = merge_regs_route_valid;
+    count_add = merge_regs_route_add;
+    merge_time = now - start;
+    if (merge_time > merge_cycles_max) merge_cycles_max = merge_time;
+    entry_count++;
+
+    // Reference after the entry
+    if (del) begin
+      if (counted != (existing >= 0)) begin
+        $error("%s: route count pulse %0d, expected %0d", label, counted, existing >= 0);
+        errors++;
+      end
+    end else begin
+      if ((counted != (existing < 0)) || (counted && !count_add)) begin
+        $error("%s: route count pulse %0d, expected %0d", label, counted, existing < 0);
+        errors++;
+      end
+    end
+    routes[vrf] = flight_after[slot];
+
+    // Every write has been performed once the entry retires, so the trie is
+    // read back at once and the next entry follows while tokens are in flight
+    if (alloc_merge_lent != '0) begin
+      $error("%s: retired with reserve pages %h still lent", label, alloc_merge_lent);
+      errors++;
+    end
+    probe_all(vrf, prefix, len, label);
+    check_all(label);
+    if (errors == errors_before) passed++;
+    else failed++;
+    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, merge_time);
+  endtask
+
+  // A long entry with short adds offered in the rounds between its steps, as
+  // the delta buffer does. Lookups are checked once all of them have retired.
+  task automatic long_with_rounds(input bit del, input int vrf, input bit [127:0] prefix, input int len,
+                                  input int nh, input route_s shorts[$], input string label);
+    l6_delta_route_t entry;
+    int              long_idx;
+    int              fallback;
+    int              existing;
+    int              next;
+    int              rounds;
+    int              errors_before;
+    route_s          applied;
+    errors_before = errors;
+    prefix   = prefix & mask_of(len);
+    existing = find_route(vrf, prefix, len);
+    fallback = longest(vrf, prefix, len);
+    entry = '0;
+    entry.del = del;
+    entry.vrf = VRF_W'(vrf);
+    entry.prefix = prefix;
+    entry.len = L6_LEN_W'(len);
+    entry.nh = del ? '0 : NH_W'(nh);
+    if (del && (fallback >= 0)) begin
+      entry.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][fallback].len), nh: NH_W'(routes[vrf][fallback].nh)};
+    end
+    long_idx = entry_count;
+    entry_count++;
+
+    @(negedge clk);
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(long_idx);
+    delta_merge_route   = entry;
+    delta_merge_charged = !del;
+    @(posedge clk);
+    while (!merge_delta_take) @(posedge clk);
+    @(negedge clk);
+    delta_merge_valid = 1'b0;
+
+    next   = 0;
+    rounds = 0;
+    forever begin
+      @(posedge clk);
+      if (merge_delta_round_start) rounds++;
+      if (merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(long_idx))) break;
+      if (merge_delta_round_start) begin
+        if (next < shorts.size()) begin
+          @(negedge clk);
+          round_done          = 1'b0;
+          delta_merge_valid   = 1'b1;
+          delta_merge_idx     = DELTA_IDX_W'(entry_count);
+          delta_merge_route   = '0;
+          delta_merge_route.vrf    = VRF_W'(vrf);
+          delta_merge_route.prefix = shorts[next].prefix & mask_of(shorts[next].len);
+          delta_merge_route.len    = L6_LEN_W'(shorts[next].len);
+          delta_merge_route.nh     = (shorts[next].nh < 0) ? '0 : NH_W'(shorts[next].nh);
+          delta_merge_route.del    = shorts[next].nh < 0;
+          if (shorts[next].nh < 0) begin
+            int covering;
+            covering = longest(vrf, delta_merge_route.prefix, shorts[next].len);
+            if (covering >= 0) begin
+              delta_merge_route.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][covering].len),
+                                             nh: NH_W'(routes[vrf][covering].nh)};
+            end
+          end
+          delta_merge_charged = shorts[next].nh >= 0;
+          @(posedge clk);
+          while (!merge_delta_take) @(posedge clk);
+          @(negedge clk);
+          delta_merge_valid = 1'b0;
+          while (!(merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(entry_count)))) @(posedge clk);
+          entry_count++;
+          applied = shorts[next];
+          applied.prefix = applied.prefix & mask_of(applied.len);
+          if (applied.nh < 0) begin
+            if (find_route(vrf, applied.prefix, applied.len) >= 0) begin
+              routes[vrf].delete(find_route(vrf, applied.prefix, applied.len));
+            end
+          end else if (find_route(vrf, applied.prefix, applied.len) < 0) begin
+            routes[vrf].push_back(applied);
+          end else begin
+            routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
+          end
+          next++;
+          @(negedge clk);
+          round_done = 1'b1;
+        end
+      end
+    end
+
+    // The long entry last
+    existing = find_route(vrf, prefix, len);
+    if (del) begin
+      if (existing >= 0) routes[vrf].delete(existing);
+    end else if (existing >= 0) begin
+      routes[vrf][existing].nh = nh;
+    end else begin
+      routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
+    end
+    repeat (L6_LATENCY + 8) @(posedge clk);
+    probe_all(vrf, prefix, len, label);
+    foreach (shorts[i]) probe_all(vrf, shorts[i].prefix & mask_of(shorts[i].len), shorts[i].len, label);
+    check_all(label);
+    if (rounds != (1 << (10 - len))) begin
+      $error("%s: %0d rounds started, expected one per group", label, rounds);
+      errors++;
+    end
+    if (next != ((shorts.size() < rounds) ? shorts.size() : rounds - 1)) begin
+      $error("%s: %0d of %0d short entries merged between steps", label, next, shorts.size());
+      errors++;
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+    $display("%-44s %s VRF %0d /%0d  %0d rounds, %0d short entries between steps", label, del ? "delete" : "add   ",
+             vrf, len, rounds, next);
+
+    // Short entries left for the round after the last step
+    for (int k = next; k < shorts.size(); k++) begin
+      merge(shorts[k].nh < 0, vrf, shorts[k].prefix, shorts[k].len, (shorts[k].nh < 0) ? 0 : shorts[k].nh,
+            "short entry after the long entry");
+    end
+  endtask
+
+  function automatic bit [127:0] v6(input bit [15:0] a, input bit [15:0] b = 0, input bit [15:0] c = 0,
+                                    input bit [15:0] d = 0, input bit [15:0] e = 0, input bit [15:0] f = 0,
+                                    input bit [15:0] g = 0, input bit [15:0] h = 0);
+    return {a, b, c, d, e, f, g, h};
+  endfunction
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  bit [127:0] site;
+
+  initial begin
+    delta_merge_valid     = 1'b0;
+    delta_merge_idx       = '0;
+    delta_merge_route     = '0;
+    delta_merge_charged   = 1'b0;
+        alloc_merge_rsp_valid = 1'b0;
+    alloc_merge_rsp_page  = 1'b0;
+    alloc_merge_rsp_lent  = 1'b0;
+    alloc_merge_lent      = '0;
+    alloc_merge_credit    = '0;
+    alloc_merge_rsp_addr  = '0;
+    ram_merge_rsp         = '0;
+    for (int p = 0; p < L6_NUM_POOLS; p++) alloc_next[p] = (p == L6_POOL_LF1) ? 16 : 0;
+    for (int g = 0; g < NUM_VRF * 1024; g++) begin
+      code_word_t group;
+      group = '0;
+      group.codeword[0] = 16'h0001;
+      group.offset[1] = 6'd1;
+      group.offset[2] = 6'd1;
+      group.offset[3] = 6'd1;
+      mem[L6_RAM_G1][g] = L6_RAM_DATA_W'(group);
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    site = v6(16'h2001, 16'h0db8, 16'h0001);
+
+    // Default route and level 1
+    merge(0, 0, '0, 0, 9, "default route add");
+    merge(0, 0, v6(16'h2000), 12, 2, "level-1 /12 add");
+    merge(0, 0, v6(16'h2001), 16, 3, "level-1 /16 add");
+    merge(0, 0, v6(16'h2001), 16, 4, "level-1 /16 modify");
+    merge(1, 0, v6(16'h2000), 12, 0, "level-1 /12 delete");
+    merge(1, 0, '0, 0, 0, "default route delete");
+
+    // New route nodes, rebuilt parents and branch nodes (V6-1 first sequence)
+    merge(0, 0, site, 48, 10, "new /48 node under the group");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 11, "new /64 node, parent rebuilt");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0200), 64, 12, "branch node above the /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 13, "route node rebuild, modify");
+    merge(1, 0, site, 48, 0, "V6-1 delete /48, node collapses");
+
+    // V6-1 mirror sequence in VRF 1
+    merge(0, 1, site, 48, 20, "V6-1 mirror /48");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, 21, "V6-1 mirror /56");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 64, 22, "V6-1 mirror /64 under /56");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, 0, "V6-1 mirror /56 delete, collapse");
+
+    // V6-2: more /64s under one /48, sparse then dense, a /56 over one of them
+    merge(0, 0, site, 48, 30, "V6-2 /48 again");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0500), 64, 31, "V6-2 third /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), 64, 32, "V6-2 fourth /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0500), 56, 33, "V6-2 /56 over the third");
+    for (int k = 6; k < 16; k++) begin
+      merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'(k << 8)), 64, 34 + k, "V6-2 /64 toward a dense parent");
+    end
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 50, "V6-2 /56 in the dense parent");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0002, 16'h0100), 64, 51, "V6-2 sibling parting at the parent");
+
+    // Deletes whose copies go to the reserve pages and come back
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0900), 64, 0, "delete in a dense node, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 0, "/56 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0a00), 64, 0, "delete in a dense node, reserve lent");
+    squeeze = 0;
+    merge(0, 0, v6(16'h3001), 16, 67, "level-1 /16 in a group of its own");
+    merge(0, 0, v6(16'h3002), 16, 68, "second level-1 /16 in the group");
+    squeeze = 1;
+    merge(1, 0, v6(16'h3001), 16, 0, "level-1 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0b00), 64, 0, "delete in a dense node, reserve lent");
+    
+    squeeze = 0;
+
+    // A route above an existing deeper node, and its delete
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 60, "/48 for the node above");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 61, "/64 under it");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 62, "/56 above the /64 node");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 63, "/56 modify, node kept");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 56, 0, "/56 delete, node collapses");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 0, "/64 delete, node removed");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 0, "/48 delete, node removed");
+
+    // A branch above a node shallower than the route, and a removal whose
+    // parent position takes a level-1 route
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 64, "branch above a shallower node");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 0, "its delete, the branch collapses");
+    merge(0, 1, v6(16'h2001), 16, 65, "level-1 /16 over the sites");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 66, "/48 below the level-1 route");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 0, "its delete, the group takes the route back");
+
+    // Loopbacks and long path skips
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 70, "/128 under a /64");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 71,
+          "/128 skipping twelve bytes");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 0, "/128 delete");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 72,
+          "second /128 parting at byte 15");
+    merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 73, "/60 above two /128s");
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 0,
+          "delete in a sparse node, reserve lent");
+    squeeze = 0;
+
+    // Long entries in group steps
+    merge(0, 0, v6(16'h2000), 8, 80, "long /8 add over 4 groups");
+    merge(0, 1, v6(16'h4000), 6, 81, "long /6 add over 16 groups");
+    merge(1, 0, v6(16'h2000), 8, 0, "long /8 delete");
+    begin
+      route_s shorts[$];
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001), len: 48, nh: 90});
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001, 16'h0100), len: 56, nh: 93});
+      shorts.push_back('{prefix: v6(16'h3000, 16'h0002), len: 32, nh: 91});
+      shorts.push_back('{prefix: v6(16'h3001, 16'h0002, 16'h0003, 16'h0004), len: 64, nh: 92});
+      credits_to_deletes = 1;
+      long_with_rounds(0, 0, v6(16'h3000), 8, 94, shorts, "long /8 add with short adds in its rounds");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h2001, 16'h0db8, 16'h0001, 16'h0300), len: 64, nh: -1});
+      shorts.push_back('{prefix: v6(16'h3004, 16'h0006), len: 40, nh: 96});
+      shorts.push_back('{prefix: v6(16'h2001, 16'h0db8, 16'h0001, 16'h0400), len: 64, nh: -1});
+      long_with_rounds(0, 0, v6(16'h4400), 8, 97, shorts, "long /8 add with short deletes in its rounds");
+      credits_to_deletes = 0;
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h3002, 16'h0005), len: 40, nh: 95});
+      long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
+    end
+
+    // Covers of many nodes below one route: 128 /64s parting at byte 6, then
+    // a /49 over all of them
+    for (int k = 0; k < 128; k++) begin
+      merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005, 16'(k << 8)), 64, 200 + k, "/64 below a dense branch node");
+    end
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 199, "/49 over 128 nodes");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 198, "/49 modify over 128 nodes");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 0, "/49 delete over 128 nodes");
+
+    // Random churn under a few sites
+    for (int k = 0; k < RANDOM_OPS; k++) begin
+      int                   vrf;
+      int                   len;
+      bit           [127:0] prefix;
+      automatic int         lens   [14] = '{0, 9, 14, 16, 20, 32, 40, 48, 56, 60, 64, 72, 127, 128};
+      vrf = $urandom_range(NUM_VRF - 1);
+      len = lens[$urandom_range(13)];
+      prefix = {16'h2001, 16'h0db8, 14'h0, 2'($urandom), 12'h0, 4'($urandom), 8'($urandom), $urandom, $urandom};
+      prefix[63:0] = ($urandom_range(3) == 0) ? {$urandom, $urandom} : {60'h0, 4'($urandom)};
+      squeeze     = ($urandom_range(2) == 0);
+      home_random = 1;
+      if ((routes[vrf].size() != 0) && ($urandom_range(2) == 0)) begin
+        int pick;
+        pick = $urandom_range(routes[vrf].size() - 1);
+        merge(1, vrf, routes[vrf][pick].prefix, routes[vrf][pick].len, 0, "random delete");
+      end else begin
+        merge(0, vrf, prefix, len, $urandom_range(1000), "random add");
+      end
+    end
+
+    $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
+             token_count, merge_cycles_max, flight_probes);
+    squeeze = 0;
+    while (flight_active[0] || flight_active[1]) @(posedge clk);
+    $display("reserve pages lent %0d, returned by copy-back %0d, blocks reused after reclaim %0d", lends, returns,
+             reuses);
+    $display("hold pages passed to a long add %0d, credits to a long add %0d", passes, long_credits);
+    $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
+             seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
+    $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
+             seen_kept, seen_dense, seen_covers);
+    $display("       copy-back of a group segment %0d, sparse segment %0d, dense segment %0d, chunk %0d",
+             seen_move_group, seen_move_segment, seen_move_dense, seen_move_chunk);
+    if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
+        (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0) ||
+        (seen_move_group == 0) || (seen_move_segment == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0) ||
+        (passes == 0) || (long_credits == 0)) begin
+      $error("a merge case was never reached");
+      errors++;
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (errors != 0) begin
+      $error("lpm6 merge bench: %0d errors", errors);
+    end else begin
+      $display("lpm6 merge bench: PASS");
+    end
+    $finish;
+  end
+
+endmodule
