@@ -16,3 +16,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ecmp/chn_ecmp_pkg.sv"
 // The group range check compares only the select bits above the group number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*next_hop*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*group_base*"
+
+// Owners' checkers read the unwritten-word flag of a RAM by hierarchical name, and most owners have none
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/chn_ram_sp.sv" -match "*rsp_unwritten*"

@@ -561,6 +561,7 @@ module chn_alloc_pool
       .WIDTH(NODE_W)
   ) u_node_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (node_req_en_q),
       .req_write(node_req_write_q),
       .req_addr (node_req_addr_q),
@@ -573,6 +574,7 @@ module chn_alloc_pool
       .WIDTH(BLOCK_ADDR_W)
   ) u_prev_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (prev_req_en_q),
       .req_write(prev_req_write_q),
       .req_addr (prev_req_addr_q),

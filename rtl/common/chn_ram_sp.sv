@@ -8,6 +8,8 @@ module chn_ram_sp #(
     parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    // Reset reaches only the simulation check of unwritten reads
+    input  logic              rst_n,
     input  logic              req_en,
     input  logic              req_write,
     input  logic [ADDR_W-1:0] req_addr,
@@ -126,5 +128,70 @@ module chn_ram_sp #(
       rsp_rdata <= array_rdata_s1;
     end
   end
+
+`ifndef SYNTHESIS
+  // ===========================================================================
+  // Reads of unwritten words
+  // ===========================================================================
+
+  // Owners allowed to read a word not written since reset, with the reason.
+  // Their own checkers assert rsp_unwritten low wherever the data is used.
+  function automatic string discard_reason(string path);
+    string owner;
+
+    owner = "u_pool.u_prev_ram";
+    if (path.len() >= owner.len() && path.substr(path.len() - owner.len(), path.len() - 1) == owner) begin
+      return "free lookup reads the buddy's predecessor before knowing it is listed";
+    end
+    return "";
+  endfunction
+
+  bit          written         [DEPTH];
+  bit          reset_seen;
+  bit          unwritten_s1;
+  bit          rsp_unwritten;
+  string       discard;
+  int unsigned discarded_reads;
+
+  initial begin
+    discard = discard_reason($sformatf("%m"));
+  end
+
+  // A word written before a reset counts as unwritten after it, because the
+  // owners' pointers and lists restart
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (written[word]) begin
+        written[word] <= 1'b0;
+      end
+      reset_seen   <= 1'b1;
+      unwritten_s1 <= 1'b0;
+    end else begin
+      if (read_s1) begin
+        rsp_unwritten <= unwritten_s1;
+      end
+      unwritten_s1 <= req_en && !req_write && reset_seen && !written[req_addr];
+
+      if (req_en && req_write) begin
+        written[req_addr] <= 1'b1;
+      end else if (req_en && reset_seen && !written[req_addr]) begin
+        if (discard.len() == 0) begin
+          $error("%m: word %0d read, not written since reset", req_addr);
+        end else begin
+          discarded_reads <= discarded_reads + 1;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (!reset_seen) begin
+      $error("%m: no reset seen, so reads of unwritten words went unchecked");
+    end
+    if (discarded_reads != 0) begin
+      $display("%m: %0d reads of unwritten words allowed (%s)", discarded_reads, discard);
+    end
+  end
+`endif
 
 endmodule

@@ -149,6 +149,7 @@ module chn_ecmp_pipe
       .WIDTH(GROUP_WORD_W)
   ) u_group_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (group_en_s2),
       .req_write(group_write_s2),
       .req_addr (group_addr_s2),
@@ -237,6 +238,7 @@ module chn_ecmp_pipe
       .WIDTH(BUCKET_WORD_W)
   ) u_bucket_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (bucket_en_s5),
       .req_write(bucket_write_s5),
       .req_addr (bucket_addr_s5),

@@ -235,6 +235,7 @@ module chn_resolve
         .WIDTH(NH_PORT_W)
     ) u_nhport_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .req_en   (nhport_req_en),
         .req_write(nhport_req_write),
         .req_addr (nhport_req_addr),
