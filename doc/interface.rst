@@ -751,6 +751,31 @@ every port's credits to ``CREDITS``, restores every register to its reset value
 and empties the table. The client must be reset with the block. A request offered
 in the first cycle in which ready is high is accepted normally.
 
+8.1 RAM Contents
+----------------
+
+The RAMs are not cleared at reset and power up with arbitrary contents. A word
+written before a reset counts as unwritten after it. Every RAM read returns a
+word written since reset, except the read listed below, which discards its data
+whenever the word may be unwritten.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Read
+     - Reason the data is discarded
+   * - Previous-link RAM of each allocator pool (``u_pool.u_prev_ram``)
+     - The buddy's previous link, read with its block state when a block is
+       freed
+     - The link is used only when the block state shows the buddy free, of the
+       freed block's class and behind the head of its list. Such a buddy's link
+       was written when the block ahead of it was pushed onto the list.
+
+In simulation the RAM model reports any other read of a word not written since
+reset as an error, and the allocator's checker reports a use of a previous link
+not written since reset.
+
 9. Performance
 ==============
 
