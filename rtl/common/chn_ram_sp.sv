@@ -141,7 +141,7 @@ module chn_ram_sp #(
 
     owner = "u_pool.u_prev_ram";
     if (path.len() >= owner.len() && path.substr(path.len() - owner.len(), path.len() - 1) == owner) begin
-      return "free lookup reads the buddy's predecessor before knowing it is listed";
+      return "a free reads the buddy's previous link before knowing that the buddy is listed";
     end
     return "";
   endfunction
