@@ -588,6 +588,13 @@ reset value and makes every group absent. A command that was executing leaves
 nothing behind. The client must be reset with the block. A request offered in
 the first cycle in which ready is high is accepted normally.
 
+The RAMs are not cleared at reset and power up with arbitrary contents. A word
+written before a reset counts as unwritten after it. Every RAM read returns a
+word written since reset, because initialization writes every group word, a
+lookup reads buckets only of an active group, and a CREATE writes every bucket
+of its region before the group becomes active. In simulation the RAM model
+reports a read of a word not written since reset as an error.
+
 10. Requests That Meet
 ======================
 
