@@ -22,3 +22,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lpm6/chn_lpm6_pkg.sv"
 
 // The IPv6 merge engine reuses the IPv4 merge package only for its decode and format units
 lint_off -rule UNUSEDPARAM -file "*rtl/merge/chn_merge_pkg.sv"
+
+// Owners' checkers read the unwritten-word flag of a RAM by hierarchical name, and most owners have none
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/chn_ram_sp.sv" -match "*rsp_unwritten*"

@@ -90,13 +90,15 @@ module chn_merge_build
     stream_lane_c     <= stream_lane_b;
   end
 
-  // Old buffer request register, loads and stream reads never overlap
+  // Old buffer request register, loads and stream reads never overlap. The
+  // stream of an empty node skips the buffer, because it loaded no segment
+  // and its old leaves read as empty.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_req_en_q    <= 1'b0;
       old_req_write_q <= 1'b0;
     end else begin
-      old_req_en_q    <= seq_build_load_valid || seq_build_start || stream_more;
+      old_req_en_q    <= seq_build_load_valid || ((seq_build_start || stream_more) && !seq_build_cfg.empty_node);
       old_req_write_q <= seq_build_load_valid;
     end
   end
@@ -119,6 +121,7 @@ module chn_merge_build
         .WIDTH(LEAF_WORD_W / 2)
     ) u_old_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .req_en   (old_req_en_q),
         .req_write(old_req_write_q),
         .req_addr (old_req_addr_q),
@@ -288,6 +291,7 @@ module chn_merge_build
         .WIDTH(LEAF_WORD_W / 2)
     ) u_new_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .req_en   (new_req_en_q),
         .req_write(new_req_write_q),
         .req_addr (new_req_addr_q),
