@@ -120,6 +120,7 @@ module chn_lpm6_merge_build
         .WIDTH(M6_LEAF_WORD_W / 2)
     ) u_old_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .req_en   (old_req_en_q),
         .req_write(old_req_write_q),
         .req_addr (old_req_addr_q),
@@ -350,6 +351,7 @@ module chn_lpm6_merge_build
         .WIDTH(M6_LEAF_WORD_W / 2)
     ) u_new_ram (
         .clk      (clk),
+        .rst_n    (rst_n),
         .req_en   (new_req_en_q),
         .req_write(new_req_write_q),
         .req_addr (new_req_addr_q),
