@@ -1,5 +1,5 @@
 # =============================================================================
-# coverage.mk : line and branch coverage runs on Verilator
+# coverage.mk : line, branch and cover point runs on Verilator
 # =============================================================================
 
 # Included by the main Makefile after tools/cocotb.mk and ahead of its
@@ -40,8 +40,10 @@ COVERAGE_DURATIONS := $(COVERAGE_DIR)/durations.txt
 COVERAGE_SLOWEST   := $(filter $(COVERAGE_RUNS),$(shell cut -d' ' -f2 $(COVERAGE_DURATIONS) 2>/dev/null))
 COVERAGE_ORDER     := $(filter-out $(COVERAGE_SLOWEST),$(COVERAGE_RUNS)) $(COVERAGE_SLOWEST)
 
-# The main Makefile's coverage rule summarizes this file and checks the goal
-COVERAGE_DATA := $(COVERAGE_DIR)/rtl.dat
+# The main Makefile's coverage rule summarizes this file and checks the goal,
+# and checks the cover point verdicts written beside it
+COVERAGE_DATA   := $(COVERAGE_DIR)/rtl.dat
+COVERAGE_COVERS := $(COVERAGE_DIR)/covers.txt
 
 .PHONY: coverage-models coverage-runs
 
@@ -125,6 +127,7 @@ $(COVERAGE_MERGED): FORCE
 	@$(VERILATOR_COVERAGE) --write $@ $(COVERAGE_RUN_DATA) > $(COVERAGE_DIR)/merge.log 2>&1 \
 	  || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: the data does not merge"; exit 1; }
 
-$(COVERAGE_DATA): $(COVERAGE_MERGED) $(COVERAGE_EXCLUSIONS)
+$(COVERAGE_DATA): $(COVERAGE_MERGED) $(COVERAGE_EXCLUSIONS) $(KNOWN_ISSUES)
 	@$(PYTHON) dv/coverage/report.py --data $< --exclusions $(COVERAGE_EXCLUSIONS) --goal $(COVERAGE_GOAL) \
+	  --known $(KNOWN_ISSUES) --covers $(COVERAGE_COVERS) \
 	  --report $(COVERAGE_DIR)/report.txt --out $@ $(foreach run,$(COVERAGE_RUNS),--run $(run)=$(COVERAGE_DIR)/$(run))
