@@ -1,2 +1,3 @@
 rtl/chk/chn_alloc_chk.sv
+rtl/chk/chn_alloc_pool_chk.sv
 rtl/chk/chn_alloc_bind.sv

@@ -48,3 +48,12 @@ bind chn_alloc chn_alloc_chk #(
     .reclaim_age              (u_reclaim.pop_age),
     .reclaim_count            (u_reclaim.count_q)
 );
+
+bind chn_alloc_pool chn_alloc_pool_chk u_pool_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state_q     (state_q),
+    .free_start  (free_start),
+    .free_in_lent(free_in_lent),
+    .swap_reserve(swap_reserve)
+);

@@ -493,4 +493,28 @@ module chn_alloc_chk
   a_charged_sum :
   assert property (&charged_sum);
 
+  // Cover points
+  logic max_below_live;
+
+  always_comb begin
+    max_below_live = 1'b0;
+    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
+      for (int pool = 0; pool < NUM_POOLS; pool++) begin
+        max_below_live |= cfg_pool_max[vrf][pool] < alloc_regs_vrf_live[vrf][pool];
+      end
+    end
+  end
+
+  c_reserve_lend :
+  cover property (alloc_merge_rsp_valid && alloc_merge_rsp_lent);
+
+  c_hold_release :
+  cover property (merge_alloc_release_valid && merge_alloc_release_pages != '0);
+
+  c_reclaim :
+  cover property (reclaim_pop);
+
+  c_max_below_usage :
+  cover property (init_done && max_below_live);
+
 endmodule

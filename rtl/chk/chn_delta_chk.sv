@@ -37,7 +37,9 @@ module chn_delta_chk
     input logic         [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx,
     input logic                                                merge_delta_long_held,
     input logic                                                round_open_q,
-    input logic         [DELTA_ENTRIES-1:0]                    round_snapshot_q
+    input logic         [DELTA_ENTRIES-1:0]                    round_snapshot_q,
+    input logic         [DELTA_ENTRIES-1:0]                    rewrite_hit,
+    input logic                                                new_twin
 );
 
   delta_key_t [DELTA_ENTRIES-1:0] entry_key;
@@ -251,5 +253,46 @@ module chn_delta_chk
   a_take_from_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_delta_take && round_open_q |-> round_snapshot_q[delta_merge_idx]);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic [DELTA_ENTRIES-1:0] entry_pending;
+  logic [DELTA_ENTRIES-1:0] entry_frozen;
+  logic [DELTA_ENTRIES-1:0] entry_shadowed;
+
+  always_comb begin
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      entry_pending[entry]  = entry_state_q[entry] == ENTRY_PENDING;
+      entry_frozen[entry]   = entry_state_q[entry] == ENTRY_FROZEN;
+      entry_shadowed[entry] = entry_state_q[entry] == ENTRY_SHADOWED;
+    end
+  end
+
+  c_overwrite_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && lock_valid_q && !lock_new_q);
+
+  c_new_beside_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && lock_valid_q && lock_new_q && new_twin);
+
+  c_fallback_rewrite_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) (rewrite_hit & entry_pending) != '0);
+
+  c_fallback_rewrite_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n) (rewrite_hit & entry_frozen) != '0);
+
+  c_entry_shadowed :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_shadowed != '0);
+
+  c_shared_entry_used :
+  cover property (@(posedge clk) disable iff (!rst_n) shared_used_q != '0);
+
+  c_take_in_round :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && round_open_q);
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

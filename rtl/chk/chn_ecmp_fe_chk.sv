@@ -165,6 +165,56 @@ module chn_ecmp_fe_chk
   assert property (@(posedge clk) disable iff (!rst_n) fe_regs_accept == arb_grant_onehot)
   else $error("accept event differs from the grant");
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic any_queue_full;
+  logic any_credits_out;
+  logic any_queued;
+  logic lookup_ready_seen_q;
+
+  always_comb begin
+    any_queue_full  = 1'b0;
+    any_credits_out = 1'b0;
+    any_queued      = 1'b0;
+    for (int p = 0; p < ECMP_PORTS; p++) begin
+      any_queue_full |= queue_count[p] == PORT_FULL;
+      any_credits_out |= (queue_count[p] != '0) && (credit_count[p] == '0);
+      any_queued |= queue_count[p] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ready_seen_q <= 1'b0;
+    end else if (lookup_req_ready != '0) begin
+      lookup_ready_seen_q <= 1'b1;
+    end
+  end
+
+  c_lookup_req_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) run_q && (lookup_req_valid & ~lookup_req_ready) != '0);
+
+  c_port_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) any_queue_full);
+
+  c_credits_out :
+  cover property (@(posedge clk) disable iff (!rst_n) any_credits_out);
+
+  c_weighted_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) port_eligible == '1 && !weights_equal);
+
+  c_maint_slot_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_maint_grant && port_eligible == '1);
+
+  c_lookup_first_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) (lookup_req_valid & lookup_req_ready) != '0 && !lookup_ready_seen_q);
+
+  // Watches the reset itself, so it has no disable condition
+  c_reset_mid_traffic :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(any_queued));
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

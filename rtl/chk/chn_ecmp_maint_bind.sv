@@ -40,5 +40,16 @@ bind chn_ecmp_maint chn_ecmp_maint_chk u_maint_chk (
     .alloc_take          (u_region.take),
     .free_req            (u_region.free_req),
     .free_units          (u_region.free_units),
-    .groups              (maint_regs_groups)
+    .groups              (maint_regs_groups),
+    .cmd_first_beat      (u_cmd.first_beat),
+    .cmd_opcode_bad      (u_cmd.opcode_bad),
+    .cmd_reserved_bad    (u_cmd.reserved_bad),
+    .cmd_unused_bad      (u_cmd.unused_bad),
+    .cmd_group_bad       (u_cmd.group_bad),
+    .cmd_buckets_bad     (u_cmd.buckets_bad),
+    .cmd_member_bad      (u_cmd.member_bad),
+    .cmd_last            (cmd_tlast),
+    .group_active        (u_engine.group_q.active),
+    .set_member_found    (u_engine.set_member_found),
+    .set_new_found       (u_engine.set_new_found)
 );

@@ -52,7 +52,20 @@ module chn_ecmp_maint_chk
     input logic                    alloc_take,
     input logic                    free_req,
     input logic [UNIT_COUNT_W-1:0] free_units,
-    input logic [       GROUP_W:0] groups
+    input logic [       GROUP_W:0] groups,
+
+    // Cover points
+    input logic cmd_first_beat,
+    input logic cmd_opcode_bad,
+    input logic cmd_reserved_bad,
+    input logic cmd_unused_bad,
+    input logic cmd_group_bad,
+    input logic cmd_buckets_bad,
+    input logic cmd_member_bad,
+    input logic cmd_last,
+    input logic group_active,
+    input logic set_member_found,
+    input logic set_new_found
 );
 
   // The checker samples the unit's asynchronous reset for its disable condition
@@ -230,7 +243,11 @@ module chn_ecmp_maint_chk
       set_size == MEMBER_COUNT_W'(MAX_MEMBERS));
 
   c_add_limit :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && code == ECMP_STS_LIMIT);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && opcode == ECMP_ADD && code == ECMP_STS_LIMIT);
+
+  c_remove_last :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ENGINE_COMMIT && opcode == ECMP_REMOVE &&
+      set_size == MEMBER_COUNT_W'(1));
 
   // ===========================================================================
   // Regions
@@ -253,7 +270,114 @@ module chn_ecmp_maint_chk
   else $error("active group count past the table");
 
   c_create_full :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && code == ECMP_STS_FULL);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && opcode == ECMP_CREATE && code == ECMP_STS_FULL);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic ok_done;
+  logic group_refused;
+  logic count_decided;
+  logic cmd_ready_seen_q;
+
+  assign ok_done       = cmd_done && code == ECMP_STS_OK;
+  assign group_refused = state == ENGINE_DISPATCH && (opcode == ECMP_CREATE) == group_active;
+  assign count_decided = state == ENGINE_COUNT_END;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_ready_seen_q <= 1'b0;
+    end else if (cmd_tready) begin
+      cmd_ready_seen_q <= 1'b1;
+    end
+  end
+
+  // Commands that succeed
+  c_create_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) ok_done && opcode == ECMP_CREATE);
+
+  c_destroy_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) ok_done && opcode == ECMP_DESTROY);
+
+  c_add_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) ok_done && opcode == ECMP_ADD);
+
+  c_remove_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) ok_done && opcode == ECMP_REMOVE);
+
+  c_replace_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) ok_done && opcode == ECMP_REPLACE);
+
+  // Refusals on the group word
+  c_create_exists :
+  cover property (@(posedge clk) disable iff (!rst_n) group_refused && opcode == ECMP_CREATE);
+
+  c_destroy_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) group_refused && opcode == ECMP_DESTROY);
+
+  c_add_group_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) group_refused && opcode == ECMP_ADD);
+
+  c_remove_group_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) group_refused && opcode == ECMP_REMOVE);
+
+  c_replace_group_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) group_refused && opcode == ECMP_REPLACE);
+
+  // Refusals of the count pass
+  c_add_member_exists :
+  cover property (@(posedge clk) disable iff (!rst_n) count_decided && opcode == ECMP_ADD && set_member_found);
+
+  c_remove_member_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) count_decided && opcode == ECMP_REMOVE && !set_member_found);
+
+  c_replace_member_absent :
+  cover property (@(posedge clk) disable iff (!rst_n) count_decided && opcode == ECMP_REPLACE && !set_member_found);
+
+  c_replace_new_exists :
+  cover property (@(posedge clk) disable iff (!rst_n) count_decided && opcode == ECMP_REPLACE && set_member_found &&
+      set_new_found);
+
+  // Malformed commands, one reason at a time
+  c_malformed_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_opcode_bad);
+
+  c_malformed_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_reserved_bad);
+
+  c_malformed_unused :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_unused_bad && !cmd_opcode_bad);
+
+  c_malformed_group :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_group_bad);
+
+  c_malformed_buckets :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_buckets_bad);
+
+  c_malformed_member :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && cmd_member_bad);
+
+  c_malformed_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_first_beat && !cmd_last);
+
+  c_malformed_status :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_done && code == ECMP_STS_MALFORMED);
+
+  // Region release after the drain
+  c_region_free :
+  cover property (@(posedge clk) disable iff (!rst_n) free_req);
+
+  // Reset points
+  c_cmd_first_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && cmd_tready && !cmd_ready_seen_q);
+
+  // These covers watch the reset itself, so they have no disable condition
+  c_reset_mid_command :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(state > ENGINE_IDLE));
+
+  c_reset_status_held :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(sts_tvalid && !sts_tready));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -150,6 +150,19 @@ module chn_ecmp_pipe_chk
     pipe_regs_unresolved == ((lookup_rsp_valid & lookup_rsp_group & ~lookup_rsp_resolved) != '0))
   else $error("unresolved event differs from the results");
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  c_resolved :
+  cover property (@(posedge clk) disable iff (!rst_n) (lookup_rsp_valid & lookup_rsp_group & lookup_rsp_resolved) != '0);
+
+  c_unresolved :
+  cover property (@(posedge clk) disable iff (!rst_n) (lookup_rsp_valid & lookup_rsp_group & ~lookup_rsp_resolved) != '0);
+
+  c_not_group :
+  cover property (@(posedge clk) disable iff (!rst_n) (lookup_rsp_valid & ~lookup_rsp_group) != '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -127,6 +127,24 @@ module chn_ecmp_regs_chk
     else $error("counter %0d cleared without a write", k);
   end
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic apb_access;
+
+  assign apb_access = apb_psel && apb_penable;
+
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && apb_pslverr);
+
+  c_apb_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && !$past(rst_n));
+
+  // Watches the reset itself, so it has no disable condition
+  c_apb_held_in_reset :
+  cover property (@(posedge clk) !rst_n && apb_access);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

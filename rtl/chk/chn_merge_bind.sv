@@ -42,5 +42,14 @@ bind chn_merge chn_merge_chk u_merge_chk (
     .merge_alloc_free_valid (merge_alloc_free_valid),
     .alloc_merge_free_ready (alloc_merge_free_ready),
     .merge_alloc_free       (merge_alloc_free),
-    .alloc_merge_lent       (alloc_merge_lent)
+    .alloc_merge_lent       (alloc_merge_lent),
+    .seq_state              (u_seq.state_q),
+    .node_level             (u_seq.node_level_q),
+    .node_dense             (u_seq.node_dense_q),
+    .node_empty             (u_seq.node_empty_q),
+    .build_op               (u_seq.build_cfg_q.op),
+    .result_changed         (build_seq_result.changed),
+    .result_occupied        (build_seq_result.occupied),
+    .new_dense              (seq_step_node.new_dense),
+    .chunk_written          (u_seq.store_chunk_written)
 );

@@ -51,7 +51,17 @@ module chn_merge_chk
     input logic                       merge_alloc_free_valid,
     input logic                       alloc_merge_free_ready,
     input free_req_t                  merge_alloc_free,
-    input logic       [NUM_POOLS-1:0] alloc_merge_lent
+    input logic       [NUM_POOLS-1:0] alloc_merge_lent,
+
+    input logic [3:0] seq_state,
+    input logic [1:0] node_level,
+    input logic       node_dense,
+    input logic       node_empty,
+    input logic [1:0] build_op,
+    input logic       result_changed,
+    input logic       result_occupied,
+    input logic       new_dense,
+    input logic       chunk_written
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -267,6 +277,78 @@ module chn_merge_chk
   a_no_free_of_word0 :
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_alloc_free_valid && (merge_alloc_free.pool == POOL_LF1) |-> merge_alloc_free.addr != '0);
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  // Sequencer states and builder operation as encoded by the units
+  localparam logic [3:0] SEQ_DECIDE = 4'd8;
+  localparam logic [3:0] SEQ_STORE = 4'd9;
+  localparam logic [1:0] OP_WALK = 2'd0;
+
+  logic rebuilt;
+  logic chunk_linked;
+  logic cover_write;
+
+  assign rebuilt      = (seq_state == SEQ_DECIDE) && (build_op != OP_WALK) && result_changed;
+  assign chunk_linked = (seq_state == SEQ_STORE) && chunk_written;
+  assign cover_write  = cover_ramq_push_valid && ramq_push_req[cover_ram].write;
+
+  // Node rebuilds
+  c_leaf_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuilt && node_level == 2'd1);
+
+  c_chunk_create :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && node_empty);
+
+  c_chunk_sparse_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && !node_empty && !node_dense && !new_dense);
+
+  c_chunk_dense_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && !node_empty && node_dense && new_dense);
+
+  c_sparse_to_dense :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && !node_empty && !node_dense && new_dense);
+
+  c_dense_to_sparse :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && !node_empty && node_dense && !new_dense);
+
+  c_level3_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n) chunk_linked && node_level == 2'd3);
+
+  c_chunk_removed :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuilt && node_level != 2'd1 && !result_occupied);
+
+  c_cover_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_write);
+
+  // Entries and group steps
+  c_take_default :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && delta_merge_len == '0);
+
+  c_take_long :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && delta_merge_len inside {[1 : 9]});
+
+  c_step_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) step_resume);
+
+  c_step_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) step_ahead_held && seq_build_start);
+
+  c_long_held_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_retire && merge_delta_long_held);
+
+  // Merge reserve
+  c_reserve_lent :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_merge_lent != '0);
+
+  c_reserve_lent_long :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_merge_lent != '0 && merge_delta_long_held);
+
+  // Watches the reset itself, so it has no disable condition
+  c_reset_mid_merge :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(seq_busy));
 
   /* verilator lint_on SYNCASYNCNET */
 

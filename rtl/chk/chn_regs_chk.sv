@@ -108,6 +108,30 @@ module chn_regs_chk
     else $error("table request in the lpm4 build");
   end
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  logic apb_access;
+
+  assign apb_access = apb_psel && apb_penable;
+
+  c_apb_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_pready);
+
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && apb_pslverr);
+
+  c_apb_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && !$past(rst_n));
+
+  // Watches the reset itself, so it has no disable condition
+  c_apb_held_in_reset :
+  cover property (@(posedge clk) !rst_n && apb_access);
+
+  c_nh_port_write :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_nhport_req_valid && regs_nhport_req_write);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -143,6 +143,16 @@ module chn_reloc_chk
   a_free_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) reloc_alloc_free_valid |-> !commit_open_q && !reloc_commit_push);
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  c_copy_back_start :
+  cover property (@(posedge clk) disable iff (!rst_n) reloc_start);
+
+  c_copy_back_done :
+  cover property (@(posedge clk) disable iff (!rst_n) reloc_done);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -193,5 +193,15 @@ module chn_resolve_chk
     end
   end
 
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  c_rpf_pass :
+  cover property ((lookup_rsp_valid & lookup_rsp_rpf_pass) != '0);
+
+  c_rpf_fail :
+  cover property (resolve_regs_rpf_fail);
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL

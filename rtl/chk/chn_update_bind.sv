@@ -34,7 +34,9 @@ bind chn_delta_buf chn_delta_chk #(
     .merge_delta_retire_idx(merge_delta_retire_idx),
     .merge_delta_long_held (merge_delta_long_held),
     .round_open_q          (u_offer.round_open_q),
-    .round_snapshot_q      (u_offer.round_snapshot_q)
+    .round_snapshot_q      (u_offer.round_snapshot_q),
+    .rewrite_hit           (rewrite_hit),
+    .new_twin              (new_twin)
 );
 
 bind chn_upd_proc chn_update_chk #(
@@ -63,5 +65,18 @@ bind chn_upd_proc chn_update_chk #(
     .queue_room            (queue_room),
     .imm_push              (imm_push),
     .imm_pop               (imm_pop),
-    .imm_count             (imm_count)
+    .imm_count             (imm_count),
+    .parse_valid           (parse_valid),
+    .parse_malformed       (parse_malformed),
+    .cmd_room              (cmd_room),
+    .beat_valid            (u_parse.beat_valid_q),
+    .beat_last             (u_parse.beat_last_q),
+    .opcode_bad            (u_parse.opcode_bad),
+    .len_bad               (u_parse.len_bad),
+    .prefix_bad            (u_parse.prefix_bad),
+    .vrf_bad               (u_parse.vrf_bad),
+    .fallback_bad          (u_parse.fallback_bad),
+    .dec_state             (dec_state_q),
+    .alloc_upd_charge_code (alloc_upd_charge_code),
+    .dec_cmd               (upd_delta_dec_cmd)
 );

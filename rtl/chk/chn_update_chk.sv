@@ -30,7 +30,23 @@ module chn_update_chk
     input logic      [            NUM_VRF-1:0] queue_room,
     input logic                                imm_push,
     input logic                                imm_pop,
-    input logic      [$clog2(IMM_DEPTH+1)-1:0] imm_count
+    input logic      [$clog2(IMM_DEPTH+1)-1:0] imm_count,
+    input logic                                parse_valid,
+    input logic                                parse_malformed,
+    input logic                                cmd_room,
+    input logic                                beat_valid,
+    input logic                                beat_last,
+    input logic                                opcode_bad,
+    input logic                                len_bad,
+    input logic                                prefix_bad,
+    input logic                                vrf_bad,
+    input logic                                fallback_bad,
+    input logic      [                    2:0] dec_state,
+    input status_e                             alloc_upd_charge_code,
+    // Only the kind and length of the decided command are watched
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmd_t                                dec_cmd
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // The checker samples the unit's asynchronous reset for its disable condition
@@ -76,6 +92,9 @@ module chn_update_chk
   c_cmd_stalled :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && !cmd_tready && $past(init_done));
 
+  c_sts_held :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_tvalid && !sts_tready);
+
   // ===========================================================================
   // Queues
   // ===========================================================================
@@ -113,6 +132,107 @@ module chn_update_chk
       sts_tdata.code == STS_OK
   ))
   else $error("commit without an ok status transfer");
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  // Decision state that asks for the status stream, as encoded by the unit
+  localparam logic [2:0] DEC_STATUS = 3'd4;
+
+  logic    sts_xfer;
+  status_e sts_code;
+  logic    ready_seen_q;
+
+  assign sts_xfer = sts_tvalid && sts_tready;
+  assign sts_code = sts_tdata.code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_seen_q <= 1'b0;
+    end else if (cmd_tready) begin
+      ready_seen_q <= 1'b1;
+    end
+  end
+
+  // Status codes
+  c_sts_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_OK);
+
+  c_sts_quota :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_QUOTA);
+
+  c_sts_full :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_FULL);
+
+  c_sts_malformed :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_MALFORMED);
+
+  // Commits by kind
+  c_commit_add :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_cmd.del && dec_cmd.len != '0);
+
+  c_commit_delete :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.del && dec_cmd.len != '0);
+
+  c_commit_default_add :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_cmd.del && dec_cmd.len == '0);
+
+  c_commit_default_delete :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.del && dec_cmd.len == '0);
+
+  c_commit_long :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.len inside {[1 : 9]});
+
+  c_commit_host :
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && 32'(dec_cmd.len) == ADDR_W);
+
+  // Refusals and where they are decided
+  c_full_vrf_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) parse_valid && !parse_malformed && !cmd_room);
+
+  c_full_delta :
+  cover property (@(posedge clk) disable iff (!rst_n) delta_upd_dec_done && !delta_upd_dec_ok);
+
+  c_full_memory :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_charge_done && alloc_upd_charge_code == STS_FULL);
+
+  c_quota_memory :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_charge_done && alloc_upd_charge_code == STS_QUOTA);
+
+  // Malformed commands, one reason at a time
+  c_malformed_opcode :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && opcode_bad);
+
+  c_malformed_len :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && len_bad && !opcode_bad);
+
+  c_malformed_prefix :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && prefix_bad && !len_bad && !opcode_bad);
+
+  c_malformed_vrf :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && vrf_bad && !opcode_bad);
+
+  c_malformed_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && fallback_bad && !vrf_bad && !len_bad);
+
+  c_malformed_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_last);
+
+  // Immediate answer and decided status wanting the stream together
+  c_imm_beside_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) imm_count != '0 && dec_state == DEC_STATUS);
+
+  // Reset points
+  c_cmd_first_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && cmd_tready && !ready_seen_q);
+
+  // These covers watch the reset itself, so they have no disable condition
+  c_reset_mid_command :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(dec_state != '0));
+
+  c_reset_status_held :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(sts_tvalid && !sts_tready));
 
   /* verilator lint_on SYNCASYNCNET */
 
