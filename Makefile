@@ -150,7 +150,10 @@ print-cocotb-results:
 # Coverage
 # -----------------------------------------------------------------------------
 
-# tools/coverage.mk gives COVERAGE_DATA, the RTL points after the exclusions
+# tools/coverage.mk gives COVERAGE_DATA, the RTL points after the exclusions,
+# and COVERAGE_COVERS, the verdict of every cover point of the checkers. A
+# cover point that no run hits fails the target unless dv/known_issues.txt
+# lists it as cover.<checker>.<label> with its reason.
 COVERAGE_GOAL := 90
 include tools/coverage.mk
 
@@ -159,7 +162,7 @@ coverage: $(COVERAGE_DATA)
 	@mkdir -p $(BUILD)/coverage
 	@$(call coverage_report,$(COVERAGE_DATA),$(BUILD)/coverage/annotated) > $(BUILD)/coverage/summary.txt 2>&1 \
 	  || { cat $(BUILD)/coverage/summary.txt; exit 1; }
-	@$(PYTHON) scripts/check_coverage.py --goal $(COVERAGE_GOAL) $(BUILD)/coverage/summary.txt
+	@$(PYTHON) scripts/check_coverage.py --goal $(COVERAGE_GOAL) --covers $(COVERAGE_COVERS) $(BUILD)/coverage/summary.txt
 
 # -----------------------------------------------------------------------------
 # Formal

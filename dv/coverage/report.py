@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : RTL line and branch coverage after exclusions
+# report.py : RTL coverage after exclusions, and cover points
 # =============================================================================
 
 import argparse
@@ -56,6 +56,43 @@ def read_points(path):
         point = points.setdefault(key, Point(fields))
         point.count += int(match[2])
     return points, user
+
+
+def read_known_covers(path):
+    """Entries cover.<checker>.<label> of the known-issues list, with their reasons."""
+    if not path.is_file():
+        raise SystemExit(f"report: known-issues list {path} is missing")
+    known = {}
+    for line in path.read_text().splitlines():
+        fields = line.strip().split(None, 1)
+        if fields and fields[0].startswith("cover."):
+            if len(fields) < 2:
+                raise SystemExit(f"report: {path}: {fields[0]} has no reason")
+            known[fields[0]] = fields[1]
+    return known
+
+
+def read_run_covers(folder):
+    """Cover points that one run hit, by name."""
+    data = folder / "coverage.dat"
+    hit = set()
+    if not data.is_file():
+        return hit
+    with data.open(errors="replace") as lines:
+        for line in lines:
+            if "\x01t\x02user" not in line:
+                continue
+            match = POINT_LINE.match(line.rstrip("\n"))
+            if not match or int(match[2]) == 0:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match[1].split("\x01") if item)
+            if fields.get("t") == "user":
+                hit.add(cover_name(fields["f"], fields.get("o", "")))
+    return hit
+
+
+def cover_name(path, label):
+    return f"cover.{Path(path).stem}.{label}"
 
 
 def is_rtl(path):
@@ -165,6 +202,16 @@ def write_rtl_data(path, points):
             out.write(f"C '{keys}' {point.count}\n")
 
 
+def write_covers(path, covers):
+    """One verdict a line, then the totals, for the goal check."""
+    hit = sum(1 for cover in covers if cover[2] == "hit")
+    listed = sum(1 for cover in covers if cover[2] == "listed")
+    with path.open("w") as out:
+        for name, count, verdict, place in covers:
+            out.write(f"{verdict} {name} {count} {place}\n")
+        out.write(f"total {hit} hit, {listed} listed, {len(covers) - hit - listed} missed, {len(covers)} points\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", type=Path, required=True, help="merged coverage data")
@@ -172,15 +219,21 @@ def main():
     parser.add_argument("--goal", type=float, required=True, help="percent")
     parser.add_argument("--report", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True, help="RTL points after the exclusions")
+    parser.add_argument("--known", type=Path, required=True, help="known-issues list")
+    parser.add_argument("--covers", type=Path, required=True, help="cover point verdicts")
     parser.add_argument("--run", action="append", default=[], help="NAME=FOLDER of one run")
     args = parser.parse_args()
 
     problems = []
+    args.covers.unlink(missing_ok=True)
 
     # Runs
     runs = []
+    hit_by = defaultdict(list)
     for item in args.run:
         name, _, folder = item.partition("=")
+        for cover in read_run_covers(Path(folder)):
+            hit_by[cover].append(name)
         present, finished, exit_code, verdict, assertions = judge_run(name, Path(folder))
         runs.append((name, present, exit_code, verdict, assertions))
         if not present:
@@ -198,6 +251,7 @@ def main():
     if not rtl_points:
         problems.append("the data holds no RTL point")
     exclusions = read_exclusions(args.exclusions)
+    known_covers = read_known_covers(args.known)
     sources = {}
 
     def source_lines(path):
@@ -264,12 +318,44 @@ def main():
         lines.append(f"{name:<46} {'yes' if present else 'NO':<5} {exit_code:>4}  {assertions:>10}  {verdict}")
     lines.append("")
 
-    lines.append("3. Cover properties")
-    lines.append("-------------------")
+    lines.append("3. Cover points")
+    lines.append("----------------")
     lines.append("")
-    covers = [f"{f'{path}:{line}':<34} {name:<30} {count:>10}" for (path, line, name), count in sorted(user.items())]
-    lines.extend(covers or ["none in the data"])
+    lines.append("Every cover property of the bound checkers, summed over instances, builds and runs. A point")
+    lines.append("that no run hits fails the coverage target unless the known-issues list names it.")
     lines.append("")
+    covers = []
+    cover_lines = []
+    names = defaultdict(list)
+    for (path, line, label), count in sorted(user.items()):
+        names[cover_name(path, label)].append(f"{path}:{line}")
+    for name, places in sorted(names.items()):
+        if len(places) > 1:
+            problems.append(f"{name} is declared at {', '.join(places)}; cover labels must be unique in a checker")
+    for (path, line, label), count in sorted(user.items()):
+        name = cover_name(path, label)
+        if count > 0:
+            verdict = "hit"
+        elif name in known_covers:
+            verdict = "listed"
+        else:
+            verdict = "missed"
+        covers.append((name, count, verdict, f"{path}:{line}"))
+        runs_hit = sorted(hit_by[name])
+        shown = ", ".join(run.split("/", 1)[1] for run in runs_hit[:3]) + (", ..." if len(runs_hit) > 3 else "")
+        cover_lines.append(f"{name:<52} {count:>10}  {verdict:<7} {len(runs_hit):>4}  {shown}")
+    lines.append(f"{'cover point':<52} {'hits':>10}  {'verdict':<7} {'runs':>4}  first runs that hit it")
+    lines.extend(cover_lines or ["none in the data"])
+    lines.append("")
+    for name in sorted(set(known_covers) - set(names)):
+        problems.append(f"known issue {name} names no cover point in the data")
+    for name, count, verdict, place in covers:
+        if verdict == "listed":
+            lines.append(f"{name} is listed as a known issue: {known_covers[name]}")
+        elif verdict == "hit" and name in known_covers:
+            problems.append(f"known issue {name} is hit {count} times, so its entry is out of date")
+    if not covers:
+        problems.append("the data holds no cover point")
 
     lines.append("4. Uncovered")
     lines.append("------------")
@@ -308,11 +394,13 @@ def main():
     args.report.write_text("\n".join(lines))
     if not problems:
         write_rtl_data(args.out, kept)
+        write_covers(args.covers, covers)
 
     # Console
     print("\n".join(table))
-    for cover in covers:
-        print(f"cover {cover}")
+    for name, count, verdict, place in covers:
+        if verdict != "hit":
+            print(f"coverage: {name} ({place}) {verdict}, no run hits it")
     print(f"coverage: report in {args.report}")
     for problem in problems:
         print(f"coverage: {problem}")
