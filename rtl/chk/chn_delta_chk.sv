@@ -272,6 +272,9 @@ module chn_delta_chk
     end
   end
 
+  c_full_delta :
+  cover property (@(posedge clk) disable iff (!rst_n) delta_upd_dec_done && !delta_upd_dec_ok);
+
   c_overwrite_pending :
   cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && lock_valid_q && !lock_new_q);
 

@@ -191,9 +191,6 @@ module chn_update_chk
   c_full_vrf_queue :
   cover property (@(posedge clk) disable iff (!rst_n) parse_valid && !parse_malformed && !cmd_room);
 
-  c_full_delta :
-  cover property (@(posedge clk) disable iff (!rst_n) delta_upd_dec_done && !delta_upd_dec_ok);
-
   c_full_memory :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_charge_done && alloc_upd_charge_code == STS_FULL);
 
