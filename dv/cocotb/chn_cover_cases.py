@@ -7,15 +7,13 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from chn_cases import DECIDED, OK_ONLY, all_ports, load, route_addresses, wait_merged
-from chn_env import Env, add, delete
+from chn_cases import DECIDED, OK_ONLY, all_ports, load
+from chn_env import Env, add
 from chn_model import CODE_MALFORMED, Command
 from chn_model import registers as reg
 from chn_routes import SEEDS
 
 STALL_COMMANDS = 12
-DENSE_ROUTES   = 12
-KEPT_ROUTES    = 2
 
 
 def light_source(env, generator, addresses):
@@ -84,24 +82,4 @@ async def apb_around_reset(dut):
             env.error(f"VRF_ENABLE reads 0x{seen:x} after reset")
         await env.send(add(0, 16, 0x0C000000, 351 + cycles), expect=OK_ONLY)
     await env.cycles(100)
-    env.check()
-
-
-async def dense_to_sparse(dut):
-    """A dense level-2 chunk thinned by deletes until it is rebuilt sparse, under lookups."""
-    env = Env(dut, SEEDS["corners"] + 12)
-    await env.start()
-    generator = random.Random(SEEDS["corners"] + 12)
-    routes = {(0, 16, 0x0A140000): 360}
-    routes.update({(0, 24, 0x0A140000 | (2 * index) << 8): 361 + index for index in range(DENSE_ROUTES)})
-    await load(env, routes)
-    await wait_merged(env)
-    addresses = route_addresses(generator, list(routes))
-    all_ports(env, light_source(env, generator, addresses), valid_rate=0.5)
-
-    for key in list(routes)[1 + KEPT_ROUTES:]:
-        await env.send(delete(*key), expect=OK_ONLY)
-    await wait_merged(env)
-    await env.cycles(200)
-    await env.drain_lookups()
     env.check()

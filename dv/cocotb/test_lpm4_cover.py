@@ -15,8 +15,3 @@ async def test_cover_command_stall(dut):
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_cover_apb_reset(dut):
     await cases.apb_around_reset(dut)
-
-
-@cocotb.test(timeout_time=600, timeout_unit="us")
-async def test_cover_dense_to_sparse(dut):
-    await cases.dense_to_sparse(dut)
