@@ -319,7 +319,7 @@ def main():
     lines.append("")
 
     lines.append("3. Cover points")
-    lines.append("----------------")
+    lines.append("---------------")
     lines.append("")
     lines.append("Every cover property of the bound checkers, summed over instances, builds and runs. A point")
     lines.append("that no run hits fails the coverage target unless the known-issues list names it.")
@@ -354,6 +354,8 @@ def main():
             lines.append(f"{name} is listed as a known issue: {known_covers[name]}")
         elif verdict == "hit" and name in known_covers:
             problems.append(f"known issue {name} is hit {count} times, so its entry is out of date")
+    if any(cover[2] == "listed" for cover in covers):
+        lines.append("")
     if not covers:
         problems.append("the data holds no cover point")
 
