@@ -8,12 +8,14 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from chn_cases import DECIDED, OK_ONLY, all_ports, load
-from chn_env import Env, add
-from chn_model import CODE_MALFORMED, Command
+from chn_env import Env, add, delete
+from chn_model import CODE_FULL, CODE_MALFORMED, Command
 from chn_model import registers as reg
 from chn_routes import SEEDS
 
 STALL_COMMANDS = 12
+FILL_DELETES   = 252
+SLOW_SHARE     = 31
 
 
 def light_source(env, generator, addresses):
@@ -82,4 +84,37 @@ async def apb_around_reset(dut):
             env.error(f"VRF_ENABLE reads 0x{seen:x} after reset")
         await env.send(add(0, 16, 0x0C000000, 351 + cycles), expect=OK_ONLY)
     await env.cycles(100)
+    env.check()
+
+
+async def delta_full(dut):
+    """Long deletes wait behind a long delete in group steps until the delta buffer is full."""
+    env = Env(dut, SEEDS["corners"] + 13)
+    await env.start()
+    generator = random.Random(SEEDS["corners"] + 13)
+    await load(env, {(0, 16, 0x0C000000): 370})
+    all_ports(env, light_source(env, generator, [0x0C000001, 0x0C00FF00, 0x90000000]))
+    await env.write(reg.MERGE_SHARE, SLOW_SHARE)
+
+    # A second entry of length 1 to 9 waits until the first retires, and
+    # deletes hold no pages, so only the delta entries run out. The deletes
+    # are paced to keep the VRF queue from refusing them first.
+    await env.send(delete(0, 1, 0x00000000), expect=OK_ONLY)
+    await env.cycles(50)
+    records = []
+    for index in range(FILL_DELETES):
+        while len(env.outstanding) >= 3:
+            await env.cycles(1)
+        prefix = (0x100 + index) << 23
+        records.append(await env.send(delete(0, 9, prefix), expect=DECIDED, wait=False))
+    await env.drain_commands()
+    refused = sum(1 for record in records if record.status.code == CODE_FULL)
+    if refused == 0:
+        env.error(f"no delete of {FILL_DELETES} was refused full")
+
+    # A reset empties the buffer far sooner than the merges would
+    await env.reset(cycles=3)
+    await env.send(add(0, 24, 0x90000000, 371), expect=OK_ONLY)
+    await env.cycles(100)
+    await env.drain_lookups()
     env.check()

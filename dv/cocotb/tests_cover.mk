@@ -3,4 +3,4 @@
 # =============================================================================
 
 COCOTB_MODULES_lpm4 += test_lpm4_cover
-COCOTB_TESTS_lpm4   += test_cover_command_stall test_cover_apb_reset
+COCOTB_TESTS_lpm4   += test_cover_command_stall test_cover_apb_reset test_cover_delta_full
