@@ -143,8 +143,8 @@ of the interface specification (sections 5.4 to 5.6). The cover points are in
      - ``chn_update_chk.c_commit_default_delete``
    * - C-5
      - An add of length 1 to 9 commits.
-     - ``test_long_over_chunks`` (lpm4), ``test_pc_early_step`` (lpm4),
-       ``test_pc_split_step`` (lpm4)
+     - ``test_long_over_chunks`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_pc_early_step`` (lpm4)
      - ``chn_update_chk.c_commit_long``
    * - C-6
      - A host route (/32) commits.
@@ -163,8 +163,8 @@ of the interface specification (sections 5.4 to 5.6). The cover points are in
      - ``chn_update_chk.c_sts_quota``
    * - C-9
      - Status full is transferred.
-     - ``test_command_errors`` (lpm4), ``test_cover_command_stall`` (lpm4),
-       ``test_pool_fill_and_drain`` (lpm4)
+     - ``test_command_errors`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_cover_command_stall`` (lpm4)
      - ``chn_update_chk.c_sts_full``
    * - C-10
      - Status malformed is transferred.
@@ -347,13 +347,13 @@ named.
      - ``chn_merge_chk.c_take_default``
    * - M-11
      - An entry of length 1 to 9 is taken for group steps.
-     - ``test_long_over_chunks`` (lpm4), ``test_pc_early_step`` (lpm4),
-       ``test_pc_split_step`` (lpm4)
+     - ``test_long_over_chunks`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_pc_early_step`` (lpm4)
      - ``chn_merge_chk.c_take_long``
    * - M-12
      - A long entry resumes at its next group.
-     - ``test_pc_split_step`` (lpm4), ``test_pc_early_step`` (lpm4),
-       ``test_pc_stale_group`` (lpm4)
+     - ``test_pc_split_step`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_pc_early_step`` (lpm4)
      - ``chn_merge_chk.c_step_resume``
    * - M-13
      - A group loaded ahead is built after the step before it ends.
@@ -440,12 +440,12 @@ The limits below are those of the interface specification (sections 3.3, 5.4,
      - ``chn_update_chk.c_full_vrf_queue``
    * - L-2
      - A decided command finds no delta entry for its VRF and is refused full.
-     - delta buffer unit testbench
+     - ``test_cover_delta_full`` (lpm4), delta buffer unit testbench
      - ``chn_delta_chk.c_full_delta``
    * - L-3
      - A VRF uses shared delta entries beyond its 8 reserved ones.
-     - delta buffer unit testbench, ``test_mc_dense_modify`` (lpm4),
-       ``test_quota_while_other_updates`` (lpm4)
+     - delta buffer unit testbench, ``test_cover_delta_full`` (lpm4),
+       ``test_mc_dense_modify`` (lpm4)
      - ``chn_delta_chk.c_shared_entry_used``
    * - L-4
      - The memory check refuses a command for quota.
@@ -481,7 +481,7 @@ which each port can take it.
    * - R-1
      - Reset while requests wait in a port queue.
      - ``test_reset_mid_traffic`` (both builds), front-end unit testbench,
-       ``test_cover_command_stall`` (lpm4)
+       ``test_cover_delta_full`` (lpm4)
      - ``chn_fe_chk.c_reset_mid_traffic``
    * - R-2
      - Reset while a command is being decided.
@@ -494,13 +494,13 @@ which each port can take it.
      - ``chn_update_chk.c_reset_status_held``
    * - R-4
      - Reset while the merge engine is busy.
-     - ``test_reset_mid_traffic`` (both builds), ``test_cover_command_stall``
-       (lpm4)
+     - ``test_reset_mid_traffic`` (both builds), ``test_cover_delta_full``
+       (lpm4), ``test_cover_command_stall`` (lpm4)
      - ``chn_merge_chk.c_reset_mid_merge``
    * - R-5
      - A lookup is accepted in the first cycle of ``lookup_req_ready``.
      - ``test_reset_first_cycle`` (both builds), front-end unit testbench,
-       ``test_cover_command_stall`` (lpm4)
+       ``test_cover_delta_full`` (lpm4)
      - ``chn_fe_chk.c_lookup_first_ready``
    * - R-6
      - A command transfers in the first cycle of ``cmd_tready``.
@@ -628,8 +628,8 @@ named targets measure, so they have no cover point.
        ``chn_alloc_pool_chk.c_reserve_back_free``
    * - SR-2
      - An add shorter than /10 is charged one word per group it covers.
-     - ``test_long_over_chunks`` (lpm4), ``test_pc_early_step`` (lpm4),
-       ``test_pc_split_step`` (lpm4)
+     - ``test_long_over_chunks`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_pc_early_step`` (lpm4)
      - ``chn_update_chk.c_commit_long``
    * - SR-3
      - A command that covers a pending delete is refused, so the delete keeps
@@ -645,8 +645,8 @@ named targets measure, so they have no cover point.
      - ``chn_alloc_pool_chk.c_page_to_shared``
    * - SR-5
      - A long add is merged one group per step.
-     - ``test_long_over_chunks`` (lpm4), ``test_pc_early_step`` (lpm4),
-       ``test_pc_split_step`` (lpm4)
+     - ``test_long_over_chunks`` (lpm4), ``test_cover_delta_full`` (lpm4),
+       ``test_pc_early_step`` (lpm4)
      - ``chn_merge_chk.c_step_resume``
    * - SR-6
      - Strict RPF meets a next-hop-to-port entry that was never written.
