@@ -1,5 +1,5 @@
 # =============================================================================
-# chn_cover_cases.py : directed cases for cover points of both builds
+# chn_cover_cases.py : directed cases for LPM cover points
 # =============================================================================
 
 import random
@@ -97,8 +97,8 @@ async def delta_full(dut):
     await env.write(reg.MERGE_SHARE, SLOW_SHARE)
 
     # A second entry of length 1 to 9 waits until the first retires, and
-    # deletes hold no pages, so only the delta entries run out. The deletes
-    # are paced to keep the VRF queue from refusing them first.
+    # deletes hold no pages. The delta entries therefore run out first. The
+    # deletes are paced to keep the VRF queue from refusing them instead.
     await env.send(delete(0, 1, 0x00000000), expect=OK_ONLY)
     await env.cycles(50)
     records = []
