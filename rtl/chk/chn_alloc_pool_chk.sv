@@ -14,7 +14,7 @@ module chn_alloc_pool_chk (
   // The checker samples the unit's asynchronous reset for its disable condition
   /* verilator lint_off SYNCASYNCNET */
 
-  // Pool states as encoded by the unit
+  // Copies of the unit's state encoding, whose enum is local to the unit
   localparam logic [3:0] ST_IDLE = 4'd1;
   localparam logic [3:0] ST_SPLIT = 4'd4;
   localparam logic [3:0] ST_FREE_PAGE = 4'd9;

@@ -211,7 +211,7 @@ module chn_ecmp_fe_chk
   c_lookup_first_ready :
   cover property (@(posedge clk) disable iff (!rst_n) (lookup_req_valid & lookup_req_ready) != '0 && !lookup_ready_seen_q);
 
-  // Watches the reset itself, so it has no disable condition
+  // No disable condition, because the cover watches the reset itself
   c_reset_mid_traffic :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(any_queued));
 

@@ -372,7 +372,7 @@ module chn_ecmp_maint_chk
   c_cmd_first_ready :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && cmd_tready && !cmd_ready_seen_q);
 
-  // These covers watch the reset itself, so they have no disable condition
+  // No disable condition, because these covers watch the reset itself
   c_reset_mid_command :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(state > ENGINE_IDLE));
 

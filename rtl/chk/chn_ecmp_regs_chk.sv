@@ -141,7 +141,7 @@ module chn_ecmp_regs_chk
   c_apb_first_cycle :
   cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && !$past(rst_n));
 
-  // Watches the reset itself, so it has no disable condition
+  // No disable condition, because the cover watches the reset itself
   c_apb_held_in_reset :
   cover property (@(posedge clk) !rst_n && apb_access);
 

@@ -346,7 +346,7 @@ module chn_merge_chk
   c_reserve_lent_long :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_merge_lent != '0 && merge_delta_long_held);
 
-  // Watches the reset itself, so it has no disable condition
+  // No disable condition, because the cover watches the reset itself
   c_reset_mid_merge :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(seq_busy));
 

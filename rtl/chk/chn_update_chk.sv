@@ -224,7 +224,7 @@ module chn_update_chk
   c_cmd_first_ready :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && cmd_tready && !ready_seen_q);
 
-  // These covers watch the reset itself, so they have no disable condition
+  // No disable condition, because these covers watch the reset itself
   c_reset_mid_command :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(dec_state != '0));
 
