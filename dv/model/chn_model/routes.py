@@ -11,6 +11,9 @@ def prefix_mask(length):
     return ((1 << length) - 1) << (MAX_LEN - length) if length else 0
 
 
+MASKS = tuple(prefix_mask(length) for length in range(MAX_LEN + 1))
+
+
 class History:
     """A value that changes in stated cycles.
 
@@ -27,6 +30,9 @@ class History:
         self.changes.append((cycle, value))
 
     def at(self, cycle=FOREVER):
+        changed, value = self.changes[-1]
+        if changed < cycle:
+            return value
         for changed, value in reversed(self.changes):
             if changed < cycle:
                 return value
@@ -46,6 +52,8 @@ class RouteTable:
     def __init__(self):
         self.routes = {}
         self.lengths = {}
+        self.prefixes = {}
+        self.longest_first = {}
         self.commits = 0
 
     def _history(self, vrf, length, prefix):
@@ -54,8 +62,21 @@ class RouteTable:
         if history is None:
             history = History(None)
             self.routes[key] = history
-            self.lengths.setdefault(vrf, set()).add(length)
+            self._prefixes(vrf, length)[prefix] = history
         return history
+
+    def _prefixes(self, vrf, length):
+        # Lookups walk one prefix table a length, longest first
+        table = self.prefixes.get((vrf, length))
+        if table is None:
+            table = {}
+            self.prefixes[(vrf, length)] = table
+            lengths = self.lengths.setdefault(vrf, set())
+            lengths.add(length)
+            self.longest_first[vrf] = [
+                (known, MASKS[known], self.prefixes[(vrf, known)]) for known in sorted(lengths, reverse=True)
+            ]
+        return table
 
     def commit(self, cycle, command):
         history = self._history(command.vrf, command.length, command.prefix)
@@ -63,17 +84,19 @@ class RouteTable:
         self.commits += 1
 
     def route(self, vrf, length, prefix, cycle=FOREVER):
-        history = self.routes.get((vrf, length, prefix & prefix_mask(length)))
+        history = self.routes.get((vrf, length, prefix & MASKS[length]))
         return None if history is None else history.at(cycle)
 
     def lookup(self, vrf, address, cycle=FOREVER, below=MAX_LEN + 1):
         """Longest route containing address, shorter than below: (hit, nh, len)."""
-        for length in sorted(self.lengths.get(vrf, ()), reverse=True):
+        for length, mask, table in self.longest_first.get(vrf, ()):
             if length >= below:
                 continue
-            nh = self.route(vrf, length, address, cycle)
-            if nh is not None:
-                return True, nh, length
+            history = table.get(address & mask)
+            if history is not None:
+                nh = history.at(cycle)
+                if nh is not None:
+                    return True, nh, length
         return False, 0, 0
 
     def fallback(self, vrf, prefix, length, cycle=FOREVER):
