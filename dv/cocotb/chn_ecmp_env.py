@@ -11,7 +11,7 @@ from dataclasses import dataclass
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from chn_env import Env, PackedPorts, PortState, TestFailure, read_bit, read_word
+from chn_env import Env, PackedPorts, Pins, PortState, TestFailure, read_bit, read_word
 from chn_ecmp_model import RegisterMap, Registers, Resolver, Status, code_name
 from chn_ecmp_model import registers as reg
 from chn_ecmp_model.commands import GROUP_SELECT, GROUPS
@@ -98,6 +98,8 @@ class EcmpEnv(Env):
         self.kept = []
         self._reset_model()
 
+        self.pins = Pins(dut)
+        self.edge = RisingEdge(dut.clk)
         self.req_valid = PackedPorts(dut.lookup_req_valid, PORTS, 1)
         self.req_nh = PackedPorts(dut.lookup_req_nh, PORTS, 14)
         self.req_hash = PackedPorts(dut.lookup_req_hash, PORTS, 16)
@@ -133,7 +135,7 @@ class EcmpEnv(Env):
     async def until(self, condition, limit, what):
         start = self.cycle
         while not condition():
-            await RisingEdge(self.dut.clk)
+            await self.edge
             if self.cycle - start > limit:
                 raise TestFailure(f"{what} not seen within {limit} cycles")
 
@@ -336,9 +338,9 @@ class EcmpEnv(Env):
     # -------------------------------------------------------------------------
 
     async def _run(self):
-        dut = self.dut
+        read_only = ReadOnly()
         while True:
-            await RisingEdge(dut.clk)
+            await self.edge
             self.cycle += 1
             if self.cycle_limit is not None and self.cycle > self.cycle_limit:
                 head = self.order[0] if self.order else None
@@ -347,12 +349,12 @@ class EcmpEnv(Env):
                 self.error(f"watchdog: the test ran past {self.cycle_limit} cycles")
                 raise TestFailure(f"watchdog: the test ran past {self.cycle_limit} cycles")
             self._drive()
-            await ReadOnly()
+            await read_only
             self._sample()
 
     def _sample(self):
         dut = self.dut
-        if read_bit(dut.rst_n) == 0:
+        if read_bit(self.pins.rst_n) == 0:
             if not self.in_reset:
                 self._enter_reset()
             self._check_quiet("while rst_n is low")
@@ -364,7 +366,7 @@ class EcmpEnv(Env):
             self.cmd_first_ready = None
 
         ready = self.req_ready.read()
-        cmd_ready = read_bit(dut.cmd_tready)
+        cmd_ready = read_bit(self.pins.cmd_tready)
         if self.req_ready.unknown or cmd_ready is None:
             self.error("lookup_req_ready or cmd_tready is unknown out of reset")
         if self.ready_cycle is None:
@@ -468,7 +470,7 @@ class EcmpEnv(Env):
     # -------------------------------------------------------------------------
 
     def _sample_commands(self, cmd_ready):
-        if not cmd_ready or not read_bit(self.dut.cmd_tvalid):
+        if not cmd_ready or not read_bit(self.pins.cmd_tvalid):
             return
         word, unknown = read_word(self.dut.cmd_tdata)
         last = read_bit(self.dut.cmd_tlast)
@@ -493,13 +495,13 @@ class EcmpEnv(Env):
 
     def _sample_status(self):
         dut = self.dut
-        valid = read_bit(dut.sts_tvalid)
+        valid = read_bit(self.pins.sts_tvalid)
         if valid and not self.sts_valid_seen:
             head = next(iter(self.order), None)
             if head is not None and head.offered < 0:
                 head.offered = self.cycle
         self.sts_valid_seen = bool(valid)
-        if not valid or not read_bit(dut.sts_tready):
+        if not valid or not read_bit(self.pins.sts_tready):
             return
         self.sts_valid_seen = False
         word, unknown = read_word(dut.sts_tdata)
@@ -533,7 +535,7 @@ class EcmpEnv(Env):
 
     def _sample_apb(self):
         dut = self.dut
-        if not (read_bit(dut.apb_psel) and read_bit(dut.apb_penable)):
+        if not (read_bit(self.pins.apb_psel) and read_bit(self.pins.apb_penable)):
             return
         if not read_bit(dut.apb_pready):
             return

@@ -87,6 +87,7 @@ class PackedPorts:
         self.ports = ports
         self.width = width
         self.mask = (1 << width) - 1
+        self.shifts = [width * port for port in range(ports)]
         self.shadow = [0] * ports
         self.written = None
         self.unknown = False
@@ -94,31 +95,48 @@ class PackedPorts:
     def read(self):
         value, unknown = read_word(self.handle)
         self.unknown = unknown
-        return [(value >> (self.width * port)) & self.mask for port in range(self.ports)]
+        mask = self.mask
+        return [(value >> shift) & mask for shift in self.shifts]
 
     def drive(self):
         value = 0
-        for port in range(self.ports):
-            value |= (self.shadow[port] & self.mask) << (self.width * port)
+        mask = self.mask
+        for shift, item in zip(self.shifts, self.shadow):
+            value |= (item & mask) << shift
         if value != self.written:
             self.handle.value = value
             self.written = value
 
 
+# The monitors read the simulator's bit string directly. Building a logic
+# value object for every read cost about as much as the simulation itself.
+UNKNOWN_AS_ZERO = str.maketrans("xXzZ", "0000")
+
+
 def read_bit(handle):
     try:
-        return int(handle.value)
+        return int(handle._handle.get_signal_val_binstr(), 2)
     except ValueError:
         return None
 
 
 def read_word(handle):
     """Unknown bits read as 0 and are reported by the caller."""
-    value = handle.value
+    bits = handle._handle.get_signal_val_binstr()
     try:
-        return int(value), False
+        return int(bits, 2), False
     except ValueError:
-        return int(str(value).replace("x", "0").replace("X", "0").replace("z", "0").replace("Z", "0"), 2), True
+        return int(bits.translate(UNKNOWN_AS_ZERO), 2), True
+
+
+class Pins:
+    """Single-bit ports that the monitors read every cycle."""
+
+    NAMES = ("rst_n", "cmd_tready", "cmd_tvalid", "sts_tvalid", "sts_tready", "apb_psel", "apb_penable")
+
+    def __init__(self, dut):
+        for name in self.NAMES:
+            setattr(self, name, getattr(dut, name))
 
 
 # -----------------------------------------------------------------------------
@@ -200,6 +218,8 @@ class Env:
         self.next_seq = 1
         self._reset_model()
 
+        self.pins = Pins(dut)
+        self.edge = RisingEdge(dut.clk)
         self.req_valid = PackedPorts(dut.lookup_req_valid, self.ports, 1)
         self.req_vrf = PackedPorts(dut.lookup_req_vrf, self.ports, 4)
         self.req_addr = PackedPorts(dut.lookup_req_addr, self.ports, 32)
@@ -258,7 +278,7 @@ class Env:
 
     async def wait_ready(self, limit=50000):
         while self.ready_cycle is None:
-            await RisingEdge(self.dut.clk)
+            await self.edge
             if self.reset_release is None:
                 continue
             if self.cycle - self.reset_release > limit:
@@ -281,7 +301,7 @@ class Env:
 
     async def cycles(self, count):
         for _ in range(count):
-            await RisingEdge(self.dut.clk)
+            await self.edge
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle}: {text}")
@@ -315,7 +335,7 @@ class Env:
         self.stop_traffic()
         start = self.cycle
         while not self.lookups_idle():
-            await RisingEdge(self.dut.clk)
+            await self.edge
             if self.cycle - start > limit:
                 raise TestFailure("lookups did not drain")
         await self.cycles(2)
@@ -379,7 +399,7 @@ class Env:
             self.next_seq = (self.next_seq + 1) & 0xFFFF or 1
         if command.opcode == OP_DELETE and fallback:
             while self.covered_by_outstanding(command):
-                await RisingEdge(self.dut.clk)
+                await self.edge
             command.fb_valid, command.fb_len, command.fb_nh = self.table.fallback(
                 command.vrf, command.prefix, command.length
             )
@@ -398,7 +418,7 @@ class Env:
         record = self.records[seq]
         start = self.cycle
         while record.status is None:
-            await RisingEdge(self.dut.clk)
+            await self.edge
             if self.cycle - start > limit:
                 raise TestFailure(f"no status for seq {seq} after {limit} cycles")
         return record.status
@@ -406,7 +426,7 @@ class Env:
     async def drain_commands(self, limit=STATUS_WATCH):
         start = self.cycle
         while self.outstanding:
-            await RisingEdge(self.dut.clk)
+            await self.edge
             if self.cycle - start > limit:
                 raise TestFailure(f"{len(self.outstanding)} commands without status")
 
@@ -487,17 +507,17 @@ class Env:
     # -------------------------------------------------------------------------
 
     async def _run(self):
-        dut = self.dut
+        read_only = ReadOnly()
         while True:
-            await RisingEdge(dut.clk)
+            await self.edge
             self.cycle += 1
             self._drive()
-            await ReadOnly()
+            await read_only
             self._sample()
 
     def _sample(self):
         dut = self.dut
-        reset_level = read_bit(dut.rst_n)
+        reset_level = read_bit(self.pins.rst_n)
         if reset_level == 0:
             if not self.in_reset:
                 self._enter_reset()
@@ -509,7 +529,7 @@ class Env:
             self.ready_cycle = None
 
         ready = self.req_ready.read()
-        cmd_ready = read_bit(dut.cmd_tready)
+        cmd_ready = read_bit(self.pins.cmd_tready)
         if self.req_ready.unknown or cmd_ready is None:
             self.error("lookup_req_ready or cmd_tready is unknown out of reset")
         if self.ready_cycle is None:
@@ -669,7 +689,7 @@ class Env:
     # -------------------------------------------------------------------------
 
     def _sample_commands(self, cmd_ready):
-        if not cmd_ready or not read_bit(self.dut.cmd_tvalid):
+        if not cmd_ready or not read_bit(self.pins.cmd_tvalid):
             return
         self.cmd_beats.append(int(self.dut.cmd_tdata.value))
         if not read_bit(self.dut.cmd_tlast):
@@ -687,7 +707,7 @@ class Env:
 
     def _sample_status(self):
         dut = self.dut
-        if not read_bit(dut.sts_tvalid) or not read_bit(dut.sts_tready):
+        if not read_bit(self.pins.sts_tvalid) or not read_bit(self.pins.sts_tready):
             return
         word, unknown = read_word(dut.sts_tdata)
         if unknown:
@@ -736,7 +756,7 @@ class Env:
 
     def _sample_apb(self):
         dut = self.dut
-        if not (read_bit(dut.apb_psel) and read_bit(dut.apb_penable)):
+        if not (read_bit(self.pins.apb_psel) and read_bit(self.pins.apb_penable)):
             return
         if not read_bit(dut.apb_pready):
             self.apb_waits += 1
