@@ -58,8 +58,9 @@ capacity-model:
 # Run and report
 # -----------------------------------------------------------------------------
 
+# The cocotb runs of record come with it where tools/cocotb.mk is included.
 # The report step reads whatever the run left, and its exit code decides.
-capacity: capacity-model
+capacity: capacity-model $(if $(COCOTB_RECORD_RESULTS),cocotb-record)
 	@rm -rf $(CAPACITY_RUN) $(CAPACITY_DIR)/report.txt
 	@mkdir -p $(CAPACITY_RUN)
 	$(PYTHON) dv/capacity/gen_mix.py --out $(CAPACITY_RUN) --loaded $(CAPACITY_ROUTES) --lookups $(CAPACITY_LOOKUPS) \

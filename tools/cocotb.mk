@@ -70,6 +70,8 @@ SUBMAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC))
 cocotb_order = $(foreach test,$(COCOTB_SLOW_$(1)),$(filter $(test),$(COCOTB_TESTS_$(1)))) \
                $(filter-out $(COCOTB_SLOW_$(1)),$(COCOTB_TESTS_$(1)))
 
+# Each run leaves its user, system and wall seconds in cpu.txt beside its log,
+# from the shell's timer, which counts the simulator and all that it starts.
 # $(1) build
 define cocotb_build
 $(COCOTB_DIR)/$(1)/results.xml: FORCE
@@ -85,21 +87,58 @@ $(COCOTB_DIR)/$(1)/results.xml: FORCE
 $(COCOTB_DIR)/$(1)/random_init/%/results.xml: FORCE
 	@mkdir -p $$(@D)
 	@echo "cocotb: $(1) $$* from a random start state"
-	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	@TIMEFORMAT='%U %S %R'; { time $(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
 	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) $(COCOTB_RANDOM_SEEDS) --two-state-module $(COCOTB_CORE_$(1)) \
-	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
+	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc
 
 $(COCOTB_DIR)/$(1)/%/results.xml: FORCE
 	@mkdir -p $$(@D)
 	@echo "cocotb: $(1) $$*"
-	@$(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	@TIMEFORMAT='%U %S %R'; { time $(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
 	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) \
-	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc
+	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc
 endef
 
 $(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_build,$(build))))
+
+# -----------------------------------------------------------------------------
+# Runs of record
+# -----------------------------------------------------------------------------
+
+# The suite sizes its long measurement runs to reach each figure once. The
+# tests named in COCOTB_RECORD_<build> run again here with CHN_RECORD=1, at the
+# length of the figures of record, outside CI under make capacity.
+COCOTB_RECORD_DIR     := $(BUILD)/cocotb_record
+COCOTB_RECORD_RESULTS := $(foreach build,$(COCOTB_BUILDS),$(if $(COCOTB_RECORD_$(build)),$(COCOTB_RECORD_DIR)/$(build)/results.xml))
+
+.PHONY: cocotb-record
+
+cocotb-record: $(COCOTB_RECORD_RESULTS)
+	@cat $(COCOTB_RECORD_RESULTS:%.xml=%.txt)
+	@! grep -q '^FAIL' $(COCOTB_RECORD_RESULTS:%.xml=%.txt)
+
+# $(1) build
+define cocotb_record
+$(COCOTB_RECORD_DIR)/$(1)/results.xml: FORCE
+	@rm -rf $(COCOTB_RECORD_DIR)/$(1)
+	@mkdir -p $(COCOTB_RECORD_DIR)/$(1)
+	@$$(MAKE) --no-print-directory -k $$(SUBMAKE_JOBS) \
+	  $(foreach test,$(COCOTB_RECORD_$(1)),$(COCOTB_RECORD_DIR)/$(1)/$(test)/results.xml) || true
+	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
+	  $(foreach test,$(COCOTB_RECORD_$(1)),$(test)=$(COCOTB_RECORD_DIR)/$(1)/$(test)/results.xml) > $$(@:.xml=.txt)
+
+$(COCOTB_RECORD_DIR)/$(1)/%/results.xml: FORCE
+	@mkdir -p $$(@D)
+	@echo "cocotb: $(1) $$* at the length of record"
+	@TIMEFORMAT='%U %S %R'; { time CHN_RECORD=1 $(call COCOTB_ENV,$(1),$$*,$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
+	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) \
+	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc
+endef
+
+$(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_record,$(build))))
 
 # -----------------------------------------------------------------------------
 # Verilator runs for line and branch coverage

@@ -55,20 +55,23 @@ $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) model"
-	@$(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top \
+	@TIMEFORMAT='%U %S %R'; { time $(VERILATOR) -cc --exe -Mdir $$(@D) --top-module chn_$(1)_top \
 	  $(COCOTB_VERILATOR_ARGS) $(addprefix -G,$(COCOTB_PARAMS_$(1))) $(COCOTB_FILES_$(1)) \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not verilate"; exit 1; }
-	@$$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk >> $$(@D)/build.log 2>&1 \
+	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
+	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not verilate"; exit 1; }
+	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk \
+	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
 
 $(COVERAGE_DIR)/cocotb/$(1)/%/coverage.dat: $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop FORCE
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: $(1) $$*"
-	@start=$$$$(date +%s); \
-	$(call COCOTB_ENV,$(1),$$*,$$(abspath $$(@D))/results.xml) timeout $(COVERAGE_TIMEOUT) \
-	  $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc; \
+	@start=$$$$(date +%s); TIMEFORMAT='%U %S %R'; \
+	{ time $(call COCOTB_ENV,$(1),$$*,$$(abspath $$(@D))/results.xml) timeout $(COVERAGE_TIMEOUT) \
+	  $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; \
+	echo $$$$? > $$(@D)/sim.rc; \
 	echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/seconds
 	@test -f $$@ || { echo "coverage: $(1) $$* wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
 endef
@@ -85,17 +88,19 @@ $(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) bench"
-	@$(VERILATOR) $(COVERAGE_UNIT_ARGS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
-	  > $$(@D)/build.log 2>&1 || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
-	@$$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk >> $$(@D)/build.log 2>&1 \
+	@TIMEFORMAT='%U %S %R'; { time $(VERILATOR) $(COVERAGE_UNIT_ARGS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
+	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
+	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
+	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk \
+	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
 
 $(COVERAGE_DIR)/unit/$(1)/coverage.dat: $(COVERAGE_DIR)/unit/$(1)/model/Vtb FORCE
 	@rm -f $$@ $$(@D)/sim.log $$(@D)/sim.rc $$(@D)/seconds
 	@echo "coverage: unit $(1)"
-	@start=$$$$(date +%s); \
-	timeout $(COVERAGE_TIMEOUT) $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) \
-	  > $$(@D)/sim.log 2>&1; echo $$$$? > $$(@D)/sim.rc; \
+	@start=$$$$(date +%s); TIMEFORMAT='%U %S %R'; \
+	{ time timeout $(COVERAGE_TIMEOUT) $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) \
+	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc; \
 	echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/seconds
 	@test -f $$@ || { echo "coverage: unit $(1) wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
 endef
