@@ -137,7 +137,13 @@ $(MODEL_RESULTS): FORCE
 $(BUILD)/test/unit/%.log: FORCE
 	@mkdir -p $(@D)
 	@echo "test: unit $*"
-	@$(call sim_unit,dv/unit/$*/tb.f,$(SEED)) > $@ 2>&1; echo $$? > $(@:.log=.rc)
+	@TIMEFORMAT='%U %S %R'; { time $(call sim_unit,dv/unit/$*/tb.f,$(SEED)) > $@ 2>&1; } 2> $(@:.log=.cpu); \
+	  echo $$? > $(@:.log=.rc)
+
+# Processor time of the timed runs under the build folder, per suite
+.PHONY: cpu-report
+cpu-report:
+	@$(PYTHON) scripts/cpu_report.py $(BUILD) --runs 20
 
 .PHONY: print-cocotb-results
 unit-build-%: FORCE
