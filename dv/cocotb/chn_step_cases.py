@@ -2,6 +2,7 @@
 # chn_step_cases.py : long entries merged in group steps, retire times
 # =============================================================================
 
+import os
 import random
 from dataclasses import dataclass, replace
 
@@ -29,6 +30,12 @@ UPDATE_LIMIT  = 16000
 PERIOD        = 4000
 DECIDED       = (CODE_OK, CODE_QUOTA, CODE_FULL)
 LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
+
+# The suite sends 40 commands of churn, which settle the delta buffer at the
+# sustained rate and reach the figure. The run of record (CHN_RECORD=1, under
+# make capacity) sends the 120 of the figures of record.
+RECORD         = os.environ.get("CHN_RECORD") == "1"
+CHURN_COMMANDS = 120 if RECORD else 40
 
 
 def is_long(length):
@@ -641,7 +648,7 @@ async def long_with_vrf_burst(dut, rounds=6, sustained_limit=60):
 # -----------------------------------------------------------------------------
 
 
-async def sustained_churn(dut, commands=120, base_routes=120):
+async def sustained_churn(dut, commands=CHURN_COMMANDS, base_routes=120):
     env, generator = await start(dut, "sustained_churn")
     churner = Churn("churn", vrfs=tuple(range(env.num_vrf)))
     churner.generator = random.Random(SEEDS["sustained_churn"])

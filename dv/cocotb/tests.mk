@@ -41,3 +41,8 @@ COCOTB_SLOW_lpm4 := test_pool_reserve_lf2 test_sustained_churn test_pool_limit_f
 COCOTB_SLOW_rpf2 := test_pool_reserve_lf2 test_sustained_churn test_pool_reserve_c2 test_long_with_vrf_burst \
                     test_share_in_long_merge test_long_over_chunks \
                     test_churn
+
+# Runs of record under make capacity, with their long measurement runs at the
+# length of the figures of record
+COCOTB_RECORD_lpm4 := test_sustained_churn
+COCOTB_RECORD_rpf2 := test_sustained_churn
