@@ -108,8 +108,8 @@ class PackedPorts:
             self.written = value
 
 
-# The monitors read the simulator's bit string directly. Building a logic
-# value object for every read cost about as much as the simulation itself.
+# The monitors read the simulator's bit string directly, because building
+# cocotb's logic value took two to four times as long for each read.
 UNKNOWN_AS_ZERO = str.maketrans("xXzZ", "0000")
 
 
