@@ -26,6 +26,11 @@ COVERAGE_RUN_ARGS := +verilator+error+limit+1000000
 COVERAGE_UNIT_ARGS  := --cc --exe --main --timing --assert --coverage-line --coverage-user --top-module tb \
                        -Wno-fatal -Wno-lint -Wno-style
 
+# The unit benches' models are compiled at -O1, because their runs are short.
+# The maintenance engine's bench took 155 s of CPU time to compile at the
+# default -Os and 75 s at -O1, and ran 29 s against 32 s, with the same counts.
+COVERAGE_UNIT_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1
+
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
 # COVERAGE_SKIP_<build>, set with the test lists, names long runs left out here
@@ -91,7 +96,7 @@ $(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)
 	@TIMEFORMAT='%U %S %R'; { time $(VERILATOR) $(COVERAGE_UNIT_ARGS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
 	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
-	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk \
+	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk $(COVERAGE_UNIT_OPT) \
 	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
 
