@@ -16,3 +16,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ecmp/chn_ecmp_pkg.sv"
 // The group range check compares only the select bits above the group number
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*next_hop*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ecmp/chn_ecmp_pkg.sv" -match "*group_base*"
+
+// The IPv6 package serves its units and testbenches, so each build leaves some constants unread
+lint_off -rule UNUSEDPARAM -file "*rtl/lpm6/chn_lpm6_pkg.sv"

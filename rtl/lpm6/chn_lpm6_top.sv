@@ -1,0 +1,420 @@
+// =============================================================================
+// chn_lpm6_top.sv : IPv6 longest-prefix-match engine
+// =============================================================================
+
+module chn_lpm6_top
+  import chn_pkg::VRF_W;
+  import chn_pkg::NH_W;
+  import chn_pkg::TAG_W;
+  import chn_pkg::POOL_ADDR_W;
+  import chn_pkg::CMD_DATA_W;
+  import chn_pkg::STS_DATA_W;
+  import chn_pkg::DELTA_IDX_W;
+  import chn_pkg::DEFAULT_CREDITS;
+  import chn_pkg::status_e;
+  import chn_lpm6_pkg::*;
+#(
+    parameter int unsigned NUM_VRF    = 16,
+    parameter int unsigned CREDITS    = DEFAULT_CREDITS,
+    parameter int unsigned POOL_SHIFT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup requests
+    input  logic [3:0]                lookup_req_valid,
+    output logic [3:0]                lookup_req_ready,
+    input  logic [3:0][    VRF_W-1:0] lookup_req_vrf,
+    input  logic [3:0][L6_ADDR_W-1:0] lookup_req_addr,
+    input  logic [3:0][    TAG_W-1:0] lookup_req_tag,
+
+    // Lookup results and credits
+    output logic [3:0]               lookup_rsp_valid,
+    output logic [3:0]               lookup_rsp_hit,
+    output logic [3:0][    NH_W-1:0] lookup_rsp_nh,
+    output logic [3:0][L6_LEN_W-1:0] lookup_rsp_len,
+    output logic [3:0][   TAG_W-1:0] lookup_rsp_tag,
+    input  logic [3:0]               lookup_credit_return,
+
+    // Route commands
+    input  logic                  cmd_tvalid,
+    output logic                  cmd_tready,
+    input  logic [CMD_DATA_W-1:0] cmd_tdata,
+    input  logic                  cmd_tlast,
+
+    // Command status
+    output logic                  sts_tvalid,
+    input  logic                  sts_tready,
+    output logic [STS_DATA_W-1:0] sts_tdata,
+    output logic                  sts_tlast,
+
+    // Registers
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [15:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr
+);
+
+  localparam int unsigned LF1_WORDS = l6_pool_words(L6_POOL_LF1, POOL_SHIFT);
+
+  // ===========================================================================
+  // Reset and initialization
+  // ===========================================================================
+
+  logic rst_n_sync;
+  logic init_done;
+  logic l1_init_done;
+  logic alloc_init_done;
+  logic resolve_init_done;
+
+  chn_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_sync(rst_n_sync)
+  );
+
+  assign init_done = l1_init_done && alloc_init_done && resolve_init_done;
+
+  // ===========================================================================
+  // Interconnect
+  // ===========================================================================
+
+  l6_config_t                         cfg;
+
+  // Pipeline
+  l6_slot_t                           fe_slot_s1;
+  l6_level_t       [     L6_STAGES:1] stage_level;
+  l6_delta_hit_t                      delta_hit;
+
+  // Merge token and trie RAM queues
+  logic                               merge_fe_want;
+  logic                               fe_merge_grant;
+  l6_ram_req_t     [ L6_NUM_RAMS-1:0] merge_ram_req;
+  logic            [ L6_NUM_RAMS-1:0] ram_merge_pop;
+  l6_ram_rsp_t     [ L6_NUM_RAMS-1:0] ram_merge_rsp;
+
+  // Update processor and delta buffer
+  logic                               upd_delta_dec_valid;
+  l6_cmd_t                            upd_delta_dec_cmd;
+  logic                               delta_upd_dec_done;
+  logic                               delta_upd_dec_ok;
+  logic                               delta_upd_dec_charge;
+  logic                               upd_delta_commit;
+  logic                               upd_delta_commit_charged;
+  logic                               upd_delta_cancel;
+
+  // Update processor and allocator
+  logic                               upd_alloc_charge_valid;
+  logic            [       VRF_W-1:0] upd_alloc_charge_vrf;
+  logic            [    L6_LEN_W-1:0] upd_alloc_charge_len;
+  logic                               alloc_upd_charge_done;
+  status_e                            alloc_upd_charge_code;
+
+  // Delta buffer and merge engine
+  logic                               delta_merge_valid;
+  logic            [ DELTA_IDX_W-1:0] delta_merge_idx;
+  l6_delta_route_t                    delta_merge_route;
+  logic                               delta_merge_charged;
+  logic                               merge_delta_take;
+  logic                               merge_delta_retire;
+  logic            [ DELTA_IDX_W-1:0] merge_delta_retire_idx;
+  logic                               merge_delta_round_start;
+  logic                               merge_delta_long_held;
+  logic                               delta_merge_round_done;
+
+  // Merge engine and allocator
+  logic                               merge_alloc_req_valid;
+  logic                               alloc_merge_req_ready;
+  l6_alloc_req_t                      merge_alloc_req;
+  logic                               alloc_merge_rsp_valid;
+  logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
+  logic                               alloc_merge_rsp_page;
+  logic                               alloc_merge_rsp_lent;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_lent;
+  logic                               alloc_merge_quiet;
+  logic                               merge_alloc_free_valid;
+  logic                               alloc_merge_free_ready;
+  l6_free_req_t                       merge_alloc_free;
+  logic                               merge_alloc_release_valid;
+  logic            [       VRF_W-1:0] merge_alloc_release_vrf;
+  l6_pool_pages_t                     merge_alloc_release_pages;
+  logic            [L6_NUM_POOLS-1:0] merge_alloc_credit_valid;
+  logic            [       VRF_W-1:0] merge_alloc_credit_vrf;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_credit;
+
+  // Counter events, route counts and pool query
+  logic            [    L6_PORTS-1:0] fe_regs_accept;
+  logic            [    L6_PORTS-1:0] resolve_regs_hit;
+  logic                               upd_regs_sts_valid;
+  status_e                            upd_regs_sts_code;
+  logic                               merge_regs_done;
+  logic            [   DELTA_IDX_W:0] delta_regs_occupancy;
+  logic                               merge_regs_route_valid;
+  logic            [       VRF_W-1:0] merge_regs_route_vrf;
+  logic                               merge_regs_route_add;
+  l6_pool_t                           regs_alloc_query_pool;
+  logic            [       VRF_W-1:0] regs_alloc_query_vrf;
+  logic            [  L6_PAGES_W-1:0] alloc_regs_pool_free_pages;
+  logic            [  L6_PAGES_W-1:0] alloc_regs_pool_owned_pages;
+  logic            [  L6_PAGES_W-1:0] alloc_regs_pool_held_pages;
+
+  // ===========================================================================
+  // Front end
+  // ===========================================================================
+
+  chn_lpm6_fe #(
+      .NUM_VRF(NUM_VRF),
+      .CREDITS(CREDITS)
+  ) u_fe (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .init_done           (init_done),
+      .cfg_vrf_enable      (cfg.vrf_enable),
+      .cfg_port_weight     (cfg.port_weight),
+      .cfg_merge_share     (cfg.merge_share),
+      .lookup_req_valid    (lookup_req_valid),
+      .lookup_req_ready    (lookup_req_ready),
+      .lookup_req_vrf      (lookup_req_vrf),
+      .lookup_req_addr     (lookup_req_addr),
+      .lookup_req_tag      (lookup_req_tag),
+      .lookup_credit_return(lookup_credit_return),
+      .merge_fe_want       (merge_fe_want),
+      .fe_merge_grant      (fe_merge_grant),
+      .fe_slot_s1          (fe_slot_s1),
+      .fe_regs_accept      (fe_regs_accept)
+  );
+
+  // ===========================================================================
+  // Trie stages
+  // ===========================================================================
+
+  chn_lpm6_l1_stage #(
+      .NUM_VRF  (NUM_VRF),
+      .LF1_WORDS(LF1_WORDS)
+  ) u_l1_stage (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .init_done    (l1_init_done),
+      .slot_s1      (fe_slot_s1),
+      .level_out    (stage_level[1]),
+      .merge_g1_req (merge_ram_req[L6_RAM_G1]),
+      .g1_merge_pop (ram_merge_pop[L6_RAM_G1]),
+      .g1_merge_rsp (ram_merge_rsp[L6_RAM_G1]),
+      .merge_lf1_req(merge_ram_req[L6_RAM_LF1]),
+      .lf1_merge_pop(ram_merge_pop[L6_RAM_LF1]),
+      .lf1_merge_rsp(ram_merge_rsp[L6_RAM_LF1])
+  );
+
+  for (genvar k = L6_FIRST_CHUNK; k <= L6_STAGES; k++) begin : g_stage
+    chn_lpm6_chunk_stage #(
+        .STAGE      (k),
+        .CHUNK_WORDS(l6_pool_words(2 * k - 3, POOL_SHIFT)),
+        .LEAF_WORDS (l6_pool_words(2 * k - 2, POOL_SHIFT))
+    ) u_chunk_stage (
+        .clk            (clk),
+        .rst_n          (rst_n_sync),
+        .level_in       (stage_level[k-1]),
+        .level_out      (stage_level[k]),
+        .merge_chunk_req(merge_ram_req[3*k-4]),
+        .chunk_merge_pop(ram_merge_pop[3*k-4]),
+        .chunk_merge_rsp(ram_merge_rsp[3*k-4]),
+        .merge_cover_req(merge_ram_req[3*k-3]),
+        .cover_merge_pop(ram_merge_pop[3*k-3]),
+        .cover_merge_rsp(ram_merge_rsp[3*k-3]),
+        .merge_leaf_req (merge_ram_req[3*k-2]),
+        .leaf_merge_pop (ram_merge_pop[3*k-2]),
+        .leaf_merge_rsp (ram_merge_rsp[3*k-2])
+    );
+  end
+
+  // ===========================================================================
+  // Resolution
+  // ===========================================================================
+
+  chn_lpm6_resolve #(
+      .NUM_VRF(NUM_VRF)
+  ) u_resolve (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .init_done       (resolve_init_done),
+      .level_in        (stage_level[L6_STAGES]),
+      .delta_hit       (delta_hit),
+      .merge_def_req   (merge_ram_req[L6_RAM_DEF]),
+      .def_merge_pop   (ram_merge_pop[L6_RAM_DEF]),
+      .def_merge_rsp   (ram_merge_rsp[L6_RAM_DEF]),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp_hit  (lookup_rsp_hit),
+      .lookup_rsp_nh   (lookup_rsp_nh),
+      .lookup_rsp_len  (lookup_rsp_len),
+      .lookup_rsp_tag  (lookup_rsp_tag),
+      .resolve_regs_hit(resolve_regs_hit)
+  );
+
+  // ===========================================================================
+  // Update path, merge engine and allocator tie-offs
+  // ===========================================================================
+
+  // These units are not in this build yet. Their outputs are held idle, so
+  // the table stays empty, no command is taken and the pools read as free.
+  assign cmd_tready                  = 1'b0;
+  assign sts_tvalid                  = 1'b0;
+  assign sts_tdata                   = '0;
+  assign sts_tlast                   = 1'b0;
+  assign upd_delta_dec_valid         = 1'b0;
+  assign upd_delta_dec_cmd           = '0;
+  assign upd_delta_commit            = 1'b0;
+  assign upd_delta_commit_charged    = 1'b0;
+  assign upd_delta_cancel            = 1'b0;
+  assign upd_alloc_charge_valid      = 1'b0;
+  assign upd_alloc_charge_vrf        = '0;
+  assign upd_alloc_charge_len        = '0;
+  assign upd_regs_sts_valid          = 1'b0;
+  assign upd_regs_sts_code           = chn_pkg::STS_OK;
+  assign delta_hit                   = '0;
+  assign delta_upd_dec_done          = 1'b0;
+  assign delta_upd_dec_ok            = 1'b0;
+  assign delta_upd_dec_charge        = 1'b0;
+  assign delta_merge_valid           = 1'b0;
+  assign delta_merge_idx             = '0;
+  assign delta_merge_route           = '0;
+  assign delta_merge_charged         = 1'b0;
+  assign delta_merge_round_done      = 1'b0;
+  assign delta_regs_occupancy        = '0;
+  assign merge_fe_want               = 1'b0;
+  assign merge_ram_req               = '0;
+  assign merge_delta_take            = 1'b0;
+  assign merge_delta_retire          = 1'b0;
+  assign merge_delta_retire_idx      = '0;
+  assign merge_delta_round_start     = 1'b0;
+  assign merge_delta_long_held       = 1'b0;
+  assign merge_alloc_req_valid       = 1'b0;
+  assign merge_alloc_req             = '0;
+  assign merge_alloc_free_valid      = 1'b0;
+  assign merge_alloc_free            = '0;
+  assign merge_alloc_release_valid   = 1'b0;
+  assign merge_alloc_release_vrf     = '0;
+  assign merge_alloc_release_pages   = '0;
+  assign merge_alloc_credit_valid    = '0;
+  assign merge_alloc_credit_vrf      = '0;
+  assign merge_regs_done             = 1'b0;
+  assign merge_regs_route_valid      = 1'b0;
+  assign merge_regs_route_vrf        = '0;
+  assign merge_regs_route_add        = 1'b0;
+  assign alloc_init_done             = 1'b1;
+  assign alloc_upd_charge_done       = 1'b0;
+  assign alloc_upd_charge_code       = chn_pkg::STS_OK;
+  assign alloc_merge_req_ready       = 1'b0;
+  assign alloc_merge_rsp_valid       = 1'b0;
+  assign alloc_merge_rsp_addr        = '0;
+  assign alloc_merge_rsp_page        = 1'b0;
+  assign alloc_merge_rsp_lent        = 1'b0;
+  assign alloc_merge_lent            = '0;
+  assign alloc_merge_quiet           = 1'b1;
+  assign alloc_merge_free_ready      = 1'b0;
+  assign alloc_merge_credit          = '0;
+  assign alloc_regs_pool_free_pages  = '0;
+  assign alloc_regs_pool_owned_pages = '0;
+  assign alloc_regs_pool_held_pages  = '0;
+
+  logic unused_tie_off;
+
+  assign unused_tie_off = ^{
+    cmd_tvalid,
+    cmd_tdata,
+    cmd_tlast,
+    sts_tready,
+    fe_merge_grant,
+    ram_merge_pop,
+    ram_merge_rsp,
+    upd_delta_dec_valid,
+    upd_delta_dec_cmd,
+    upd_delta_commit,
+    upd_delta_commit_charged,
+    upd_delta_cancel,
+    upd_alloc_charge_valid,
+    upd_alloc_charge_vrf,
+    upd_alloc_charge_len,
+    delta_upd_dec_done,
+    delta_upd_dec_ok,
+    delta_upd_dec_charge,
+    delta_merge_valid,
+    delta_merge_idx,
+    delta_merge_route,
+    delta_merge_charged,
+    delta_merge_round_done,
+    merge_delta_take,
+    merge_delta_retire,
+    merge_delta_retire_idx,
+    merge_delta_round_start,
+    merge_delta_long_held,
+    merge_alloc_req_valid,
+    merge_alloc_req,
+    merge_alloc_free_valid,
+    merge_alloc_free,
+    merge_alloc_release_valid,
+    merge_alloc_release_vrf,
+    merge_alloc_release_pages,
+    merge_alloc_credit_valid,
+    merge_alloc_credit_vrf,
+    alloc_upd_charge_done,
+    alloc_upd_charge_code,
+    alloc_merge_req_ready,
+    alloc_merge_rsp_valid,
+    alloc_merge_rsp_addr,
+    alloc_merge_rsp_page,
+    alloc_merge_rsp_lent,
+    alloc_merge_lent,
+    alloc_merge_quiet,
+    alloc_merge_free_ready,
+    alloc_merge_credit,
+    regs_alloc_query_pool,
+    regs_alloc_query_vrf,
+    cfg.vrf_min,
+    cfg.vrf_max
+  };
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  chn_lpm6_regs #(
+      .NUM_VRF   (NUM_VRF),
+      .POOL_SHIFT(POOL_SHIFT)
+  ) u_regs (
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .apb_psel                   (apb_psel),
+      .apb_penable                (apb_penable),
+      .apb_pwrite                 (apb_pwrite),
+      .apb_paddr                  (apb_paddr),
+      .apb_pwdata                 (apb_pwdata),
+      .apb_pstrb                  (apb_pstrb),
+      .apb_pprot                  (apb_pprot),
+      .apb_prdata                 (apb_prdata),
+      .apb_pready                 (apb_pready),
+      .apb_pslverr                (apb_pslverr),
+      .cfg                        (cfg),
+      .init_done                  (init_done),
+      .fe_regs_accept             (fe_regs_accept),
+      .resolve_regs_hit           (resolve_regs_hit),
+      .upd_regs_sts_valid         (upd_regs_sts_valid),
+      .upd_regs_sts_code          (upd_regs_sts_code),
+      .merge_regs_done            (merge_regs_done),
+      .delta_regs_occupancy       (delta_regs_occupancy),
+      .merge_regs_route_valid     (merge_regs_route_valid),
+      .merge_regs_route_vrf       (merge_regs_route_vrf),
+      .merge_regs_route_add       (merge_regs_route_add),
+      .regs_alloc_query_pool      (regs_alloc_query_pool),
+      .regs_alloc_query_vrf       (regs_alloc_query_vrf),
+      .alloc_regs_pool_free_pages (alloc_regs_pool_free_pages),
+      .alloc_regs_pool_owned_pages(alloc_regs_pool_owned_pages),
+      .alloc_regs_pool_held_pages (alloc_regs_pool_held_pages)
+  );
+
+endmodule
