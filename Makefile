@@ -30,7 +30,12 @@ KNOWN_ISSUES   := dv/known_issues.txt
 
 top_of    = chn_$(1)_top
 build_of  = $(word 1,$(subst _, ,$(1)))
-params_of = $(if $(filter reduced,$(word 2,$(subst _, ,$(1)))),$(REDUCED_PARAMS))
+params_of = $(if $(filter reduced,$(word 2,$(subst _, ,$(1)))),$(REDUCED_PARAMS_$(call build_of,$(1))))
+
+# The IPv6 engine sizes its pools from one shift
+REDUCED_PARAMS_lpm4 := $(REDUCED_PARAMS)
+REDUCED_PARAMS_rpf2 := $(REDUCED_PARAMS)
+REDUCED_PARAMS_lpm6 := NUM_VRF=2 POOL_SHIFT=4
 
 # -----------------------------------------------------------------------------
 # Process kit
@@ -56,12 +61,12 @@ ci: lint test elab formal mutants coverage
 # Lint
 # -----------------------------------------------------------------------------
 
-LINT_VARIANTS := $(foreach build,$(BUILDS),$(addprefix $(build)_,$(SIZES))) ecmp
+LINT_VARIANTS := $(foreach build,$(BUILDS),$(addprefix $(build)_,$(SIZES))) ecmp lpm6_full lpm6_reduced
 LINT_STAMPS   := $(foreach variant,$(LINT_VARIANTS),$(BUILD)/lint/$(variant).verilator.ok \
                    $(BUILD)/lint/$(variant).slang.ok)
 
-# The resolver has one size and its own simulation list
-sim_list_of = $(if $(filter ecmp,$(1)),rtl/ecmp_sim.f,$(SIM_LIST))
+# The resolver has one size and its own simulation list, as has the IPv6 engine
+sim_list_of = $(if $(filter ecmp,$(1)),rtl/ecmp_sim.f,$(if $(filter lpm6,$(call build_of,$(1))),rtl/lpm6_sim.f,$(SIM_LIST)))
 
 lint: $(LINT_STAMPS)
 	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
@@ -85,7 +90,7 @@ format:
 # Elaboration
 # -----------------------------------------------------------------------------
 
-ELAB_STAMPS := $(BUILDS:%=$(BUILD)/elab/%.ok) $(BUILD)/elab/ecmp.ok
+ELAB_STAMPS := $(BUILDS:%=$(BUILD)/elab/%.ok) $(BUILD)/elab/ecmp.ok $(BUILD)/elab/lpm6.ok
 
 elab: $(ELAB_STAMPS)
 	@echo "elab: $(words $(ELAB_STAMPS)) builds clean"
