@@ -1,1 +1,2 @@
 dv/models/fakeram7_2048x39.sv
+-f rtl/chk/lpm6_lookup_chk.f
