@@ -10,4 +10,5 @@ rtl/fe/chn_fe_arb.sv
 rtl/lookup/chn_popcount16.sv
 rtl/regs/chn_regs_counter.sv
 -f rtl/lpm6/files_lookup.f
+-f rtl/lpm6/files_update.f
 rtl/lpm6/chn_lpm6_top.sv

@@ -29,7 +29,13 @@ module chn_lpm6_resolve_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_def_pop_on_token :
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Default route access
+  // ===========================================================================
+
+  a_def_pop_on_token :
   assert property (def_merge_pop == (level_in.slot.token && merge_def_req.valid))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
@@ -42,6 +48,10 @@ module chn_lpm6_resolve_chk
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("default route read response missing or without a read");
   end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
 
   a_one_port :
   assert property ($onehot0(lookup_rsp_valid))

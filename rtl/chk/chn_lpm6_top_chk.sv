@@ -33,7 +33,23 @@ module chn_lpm6_top_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_ready_after_init :
+  default disable iff (!rst_n);
+
+  // The latency checks start once a whole latency has passed since reset
+  int unsigned settle_count;
+  logic        settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= 0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1;
+    end
+  end
+
+  assign settled = settle_count >= EVENT_TO_RESULT;
+
+  a_ready_after_init :
   assert property (!init_done |-> lookup_req_ready == '0)
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
@@ -44,7 +60,7 @@ module chn_lpm6_top_chk
     int unsigned in_flight;
 
     a_fixed_latency :
-    assert property (lookup_rsp_valid[p] == $past(fe_regs_accept[p], EVENT_TO_RESULT))
+    assert property (settled |-> lookup_rsp_valid[p] == $past(fe_regs_accept[p], EVENT_TO_RESULT))
     else begin
       chn_lpm6_lookup_chk_pkg::failures++;
       $error("port %0d result not exactly %0d cycles after acceptance", p, L6_LATENCY);

@@ -257,113 +257,107 @@ module chn_lpm6_top
   );
 
   // ===========================================================================
-  // Update path, merge engine and allocator tie-offs
+  // Update path
   // ===========================================================================
 
-  // These units are not in this build yet. Their outputs are held idle, so
-  // the table stays empty, no command is taken and the pools read as free.
-  assign cmd_tready                  = 1'b0;
-  assign sts_tvalid                  = 1'b0;
-  assign sts_tdata                   = '0;
-  assign sts_tlast                   = 1'b0;
-  assign upd_delta_dec_valid         = 1'b0;
-  assign upd_delta_dec_cmd           = '0;
-  assign upd_delta_commit            = 1'b0;
-  assign upd_delta_commit_charged    = 1'b0;
-  assign upd_delta_cancel            = 1'b0;
-  assign upd_alloc_charge_valid      = 1'b0;
-  assign upd_alloc_charge_vrf        = '0;
-  assign upd_alloc_charge_len        = '0;
-  assign upd_regs_sts_valid          = 1'b0;
-  assign upd_regs_sts_code           = chn_pkg::STS_OK;
-  assign delta_hit                   = '0;
-  assign delta_upd_dec_done          = 1'b0;
-  assign delta_upd_dec_ok            = 1'b0;
-  assign delta_upd_dec_charge        = 1'b0;
-  assign delta_merge_valid           = 1'b0;
-  assign delta_merge_idx             = '0;
-  assign delta_merge_route           = '0;
-  assign delta_merge_charged         = 1'b0;
-  assign delta_merge_round_done      = 1'b0;
-  assign delta_regs_occupancy        = '0;
-  assign merge_fe_want               = 1'b0;
-  assign merge_ram_req               = '0;
-  assign merge_delta_take            = 1'b0;
-  assign merge_delta_retire          = 1'b0;
-  assign merge_delta_retire_idx      = '0;
-  assign merge_delta_round_start     = 1'b0;
-  assign merge_delta_long_held       = 1'b0;
-  assign merge_alloc_req_valid       = 1'b0;
-  assign merge_alloc_req             = '0;
-  assign merge_alloc_free_valid      = 1'b0;
-  assign merge_alloc_free            = '0;
-  assign merge_alloc_release_valid   = 1'b0;
-  assign merge_alloc_release_vrf     = '0;
-  assign merge_alloc_release_pages   = '0;
-  assign merge_alloc_credit_valid    = '0;
-  assign merge_alloc_credit_vrf      = '0;
-  assign merge_regs_done             = 1'b0;
-  assign merge_regs_route_valid      = 1'b0;
-  assign merge_regs_route_vrf        = '0;
-  assign merge_regs_route_add        = 1'b0;
-  assign alloc_init_done             = 1'b1;
-  assign alloc_upd_charge_done       = 1'b0;
-  assign alloc_upd_charge_code       = chn_pkg::STS_OK;
-  assign alloc_merge_req_ready       = 1'b0;
-  assign alloc_merge_rsp_valid       = 1'b0;
-  assign alloc_merge_rsp_addr        = '0;
-  assign alloc_merge_rsp_page        = 1'b0;
-  assign alloc_merge_rsp_lent        = 1'b0;
-  assign alloc_merge_lent            = '0;
-  assign alloc_merge_quiet           = 1'b1;
-  assign alloc_merge_free_ready      = 1'b0;
-  assign alloc_merge_credit          = '0;
-  assign alloc_regs_pool_free_pages  = '0;
-  assign alloc_regs_pool_owned_pages = '0;
-  assign alloc_regs_pool_held_pages  = '0;
+  chn_lpm6_upd_proc #(
+      .NUM_VRF(NUM_VRF)
+  ) u_upd_proc (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .init_done               (init_done),
+      .cfg_vrf_enable          (cfg.vrf_enable),
+      .cmd_tvalid              (cmd_tvalid),
+      .cmd_tready              (cmd_tready),
+      .cmd_tdata               (cmd_tdata),
+      .cmd_tlast               (cmd_tlast),
+      .sts_tvalid              (sts_tvalid),
+      .sts_tready              (sts_tready),
+      .sts_tdata               (sts_tdata),
+      .sts_tlast               (sts_tlast),
+      .upd_delta_dec_valid     (upd_delta_dec_valid),
+      .upd_delta_dec_cmd       (upd_delta_dec_cmd),
+      .delta_upd_dec_done      (delta_upd_dec_done),
+      .delta_upd_dec_ok        (delta_upd_dec_ok),
+      .delta_upd_dec_charge    (delta_upd_dec_charge),
+      .upd_delta_commit        (upd_delta_commit),
+      .upd_delta_commit_charged(upd_delta_commit_charged),
+      .upd_delta_cancel        (upd_delta_cancel),
+      .upd_alloc_charge_valid  (upd_alloc_charge_valid),
+      .upd_alloc_charge_vrf    (upd_alloc_charge_vrf),
+      .upd_alloc_charge_len    (upd_alloc_charge_len),
+      .alloc_upd_charge_done   (alloc_upd_charge_done),
+      .alloc_upd_charge_code   (alloc_upd_charge_code),
+      .upd_regs_sts_valid      (upd_regs_sts_valid),
+      .upd_regs_sts_code       (upd_regs_sts_code)
+  );
 
-  logic unused_tie_off;
+  chn_lpm6_delta_buf #(
+      .NUM_VRF(NUM_VRF)
+  ) u_delta_buf (
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .slot_s1                 (fe_slot_s1),
+      .delta_hit               (delta_hit),
+      .upd_delta_dec_valid     (upd_delta_dec_valid),
+      .upd_delta_dec_cmd       (upd_delta_dec_cmd),
+      .delta_upd_dec_done      (delta_upd_dec_done),
+      .delta_upd_dec_ok        (delta_upd_dec_ok),
+      .delta_upd_dec_charge    (delta_upd_dec_charge),
+      .upd_delta_commit        (upd_delta_commit),
+      .upd_delta_commit_charged(upd_delta_commit_charged),
+      .upd_delta_cancel        (upd_delta_cancel),
+      .delta_merge_valid       (delta_merge_valid),
+      .delta_merge_idx         (delta_merge_idx),
+      .delta_merge_route       (delta_merge_route),
+      .delta_merge_charged     (delta_merge_charged),
+      .merge_delta_take        (merge_delta_take),
+      .merge_delta_retire      (merge_delta_retire),
+      .merge_delta_retire_idx  (merge_delta_retire_idx),
+      .merge_delta_round_start (merge_delta_round_start),
+      .merge_delta_long_held   (merge_delta_long_held),
+      .delta_merge_round_done  (delta_merge_round_done),
+      .delta_regs_occupancy    (delta_regs_occupancy)
+  );
 
-  assign unused_tie_off = ^{
-    cmd_tvalid,
-    cmd_tdata,
-    cmd_tlast,
-    sts_tready,
+  // ===========================================================================
+  // Merge engine tie-off
+  // ===========================================================================
+
+  // The merge engine is not in this build yet. Its outputs are held idle, so
+  // committed entries stay in the delta buffer and the trie stays empty.
+  assign merge_fe_want             = 1'b0;
+  assign merge_ram_req             = '0;
+  assign merge_delta_take          = 1'b0;
+  assign merge_delta_retire        = 1'b0;
+  assign merge_delta_retire_idx    = '0;
+  assign merge_delta_round_start   = 1'b0;
+  assign merge_delta_long_held     = 1'b0;
+  assign merge_alloc_req_valid     = 1'b0;
+  assign merge_alloc_req           = '0;
+  assign merge_alloc_free_valid    = 1'b0;
+  assign merge_alloc_free          = '0;
+  assign merge_alloc_release_valid = 1'b0;
+  assign merge_alloc_release_vrf   = '0;
+  assign merge_alloc_release_pages = '0;
+  assign merge_alloc_credit_valid  = '0;
+  assign merge_alloc_credit_vrf    = '0;
+  assign merge_regs_done           = 1'b0;
+  assign merge_regs_route_valid    = 1'b0;
+  assign merge_regs_route_vrf      = '0;
+  assign merge_regs_route_add      = 1'b0;
+
+  logic unused_merge_tie_off;
+
+  assign unused_merge_tie_off = ^{
     fe_merge_grant,
     ram_merge_pop,
     ram_merge_rsp,
-    upd_delta_dec_valid,
-    upd_delta_dec_cmd,
-    upd_delta_commit,
-    upd_delta_commit_charged,
-    upd_delta_cancel,
-    upd_alloc_charge_valid,
-    upd_alloc_charge_vrf,
-    upd_alloc_charge_len,
-    delta_upd_dec_done,
-    delta_upd_dec_ok,
-    delta_upd_dec_charge,
     delta_merge_valid,
     delta_merge_idx,
     delta_merge_route,
     delta_merge_charged,
     delta_merge_round_done,
-    merge_delta_take,
-    merge_delta_retire,
-    merge_delta_retire_idx,
-    merge_delta_round_start,
-    merge_delta_long_held,
-    merge_alloc_req_valid,
-    merge_alloc_req,
-    merge_alloc_free_valid,
-    merge_alloc_free,
-    merge_alloc_release_valid,
-    merge_alloc_release_vrf,
-    merge_alloc_release_pages,
-    merge_alloc_credit_valid,
-    merge_alloc_credit_vrf,
-    alloc_upd_charge_done,
-    alloc_upd_charge_code,
     alloc_merge_req_ready,
     alloc_merge_rsp_valid,
     alloc_merge_rsp_addr,
@@ -372,12 +366,50 @@ module chn_lpm6_top
     alloc_merge_lent,
     alloc_merge_quiet,
     alloc_merge_free_ready,
-    alloc_merge_credit,
-    regs_alloc_query_pool,
-    regs_alloc_query_vrf,
-    cfg.vrf_min,
-    cfg.vrf_max
+    alloc_merge_credit
   };
+
+  // ===========================================================================
+  // Allocator
+  // ===========================================================================
+
+  chn_lpm6_alloc #(
+      .NUM_VRF   (NUM_VRF),
+      .POOL_SHIFT(POOL_SHIFT)
+  ) u_alloc (
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .init_done                  (alloc_init_done),
+      .cfg                        (cfg),
+      .upd_alloc_charge_valid     (upd_alloc_charge_valid),
+      .upd_alloc_charge_vrf       (upd_alloc_charge_vrf),
+      .upd_alloc_charge_len       (upd_alloc_charge_len),
+      .alloc_upd_charge_done      (alloc_upd_charge_done),
+      .alloc_upd_charge_code      (alloc_upd_charge_code),
+      .merge_alloc_release_valid  (merge_alloc_release_valid),
+      .merge_alloc_release_vrf    (merge_alloc_release_vrf),
+      .merge_alloc_release_pages  (merge_alloc_release_pages),
+      .merge_alloc_req_valid      (merge_alloc_req_valid),
+      .alloc_merge_req_ready      (alloc_merge_req_ready),
+      .merge_alloc_req            (merge_alloc_req),
+      .alloc_merge_rsp_valid      (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr       (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page       (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent       (alloc_merge_rsp_lent),
+      .alloc_merge_lent           (alloc_merge_lent),
+      .alloc_merge_quiet          (alloc_merge_quiet),
+      .merge_alloc_credit_valid   (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf     (merge_alloc_credit_vrf),
+      .alloc_merge_credit         (alloc_merge_credit),
+      .merge_alloc_free_valid     (merge_alloc_free_valid),
+      .alloc_merge_free_ready     (alloc_merge_free_ready),
+      .merge_alloc_free           (merge_alloc_free),
+      .regs_alloc_query_pool      (regs_alloc_query_pool),
+      .regs_alloc_query_vrf       (regs_alloc_query_vrf),
+      .alloc_regs_pool_free_pages (alloc_regs_pool_free_pages),
+      .alloc_regs_pool_owned_pages(alloc_regs_pool_owned_pages),
+      .alloc_regs_pool_held_pages (alloc_regs_pool_held_pages)
+  );
 
   // ===========================================================================
   // Registers
