@@ -11,4 +11,5 @@ rtl/lookup/chn_popcount16.sv
 rtl/regs/chn_regs_counter.sv
 -f rtl/lpm6/files_lookup.f
 -f rtl/lpm6/files_update.f
+-f rtl/lpm6/files_merge.f
 rtl/lpm6/chn_lpm6_top.sv

@@ -321,53 +321,54 @@ module chn_lpm6_top
   );
 
   // ===========================================================================
-  // Merge engine tie-off
+  // Merge engine
   // ===========================================================================
 
-  // The merge engine is not in this build yet. Its outputs are held idle, so
-  // committed entries stay in the delta buffer and the trie stays empty.
-  assign merge_fe_want             = 1'b0;
-  assign merge_ram_req             = '0;
-  assign merge_delta_take          = 1'b0;
-  assign merge_delta_retire        = 1'b0;
-  assign merge_delta_retire_idx    = '0;
-  assign merge_delta_round_start   = 1'b0;
-  assign merge_delta_long_held     = 1'b0;
-  assign merge_alloc_req_valid     = 1'b0;
-  assign merge_alloc_req           = '0;
-  assign merge_alloc_free_valid    = 1'b0;
-  assign merge_alloc_free          = '0;
-  assign merge_alloc_release_valid = 1'b0;
-  assign merge_alloc_release_vrf   = '0;
-  assign merge_alloc_release_pages = '0;
-  assign merge_alloc_credit_valid  = '0;
-  assign merge_alloc_credit_vrf    = '0;
-  assign merge_regs_done           = 1'b0;
-  assign merge_regs_route_valid    = 1'b0;
-  assign merge_regs_route_vrf      = '0;
-  assign merge_regs_route_add      = 1'b0;
-
-  logic unused_merge_tie_off;
-
-  assign unused_merge_tie_off = ^{
-    fe_merge_grant,
-    ram_merge_pop,
-    ram_merge_rsp,
-    delta_merge_valid,
-    delta_merge_idx,
-    delta_merge_route,
-    delta_merge_charged,
-    delta_merge_round_done,
-    alloc_merge_req_ready,
-    alloc_merge_rsp_valid,
-    alloc_merge_rsp_addr,
-    alloc_merge_rsp_page,
-    alloc_merge_rsp_lent,
-    alloc_merge_lent,
-    alloc_merge_quiet,
-    alloc_merge_free_ready,
-    alloc_merge_credit
-  };
+  chn_lpm6_merge #(
+      .NUM_VRF   (NUM_VRF),
+      .POOL_SHIFT(POOL_SHIFT)
+  ) u_merge (
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .init_done                (init_done),
+      .merge_fe_want            (merge_fe_want),
+      .fe_merge_grant           (fe_merge_grant),
+      .delta_merge_valid        (delta_merge_valid),
+      .delta_merge_idx          (delta_merge_idx),
+      .delta_merge_route        (delta_merge_route),
+      .delta_merge_charged      (delta_merge_charged),
+      .merge_delta_take         (merge_delta_take),
+      .merge_delta_retire       (merge_delta_retire),
+      .merge_delta_retire_idx   (merge_delta_retire_idx),
+      .merge_delta_round_start  (merge_delta_round_start),
+      .merge_delta_long_held    (merge_delta_long_held),
+      .delta_merge_round_done   (delta_merge_round_done),
+      .merge_ram_req            (merge_ram_req),
+      .ram_merge_pop            (ram_merge_pop),
+      .ram_merge_rsp            (ram_merge_rsp),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .alloc_merge_credit       (alloc_merge_credit),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (alloc_merge_free_ready),
+      .merge_alloc_free         (merge_alloc_free),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .merge_regs_done          (merge_regs_done),
+      .merge_regs_route_valid   (merge_regs_route_valid),
+      .merge_regs_route_vrf     (merge_regs_route_vrf),
+      .merge_regs_route_add     (merge_regs_route_add)
+  );
 
   // ===========================================================================
   // Allocator
