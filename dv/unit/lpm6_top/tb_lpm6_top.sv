@@ -20,7 +20,10 @@ module tb;
   localparam logic [15:0] ADDR_LOOKUPS = 16'h0500;
   localparam logic [15:0] ADDR_HITS = 16'h0504;
   localparam logic [15:0] ADDR_STS_OK = 16'h0540;
+  localparam logic [15:0] ADDR_MERGES = 16'h0550;
   localparam logic [15:0] ADDR_DELTA_OCC = 16'h0554;
+  localparam logic [15:0] ADDR_VRF_ROUTES = 16'h0200;
+  localparam int unsigned MERGE_BOUND = 16000;
 
   // ===========================================================================
   // Clock, reset and design
@@ -246,6 +249,18 @@ module tb;
     lookup_credit_return[port] = 1'b0;
   endtask
 
+  task automatic wait_merges(int unsigned count);
+    logic        [31:0] rdata;
+    int unsigned        waited;
+    bit                 error;
+    waited = 0;
+    do begin
+      apb_access(1'b0, ADDR_MERGES, '0, rdata, error);
+      waited += 4;
+    end while (rdata < count && waited < MERGE_BOUND);
+    check(rdata == count, $sformatf("MERGES reads %0d after %0d cycles, expected %0d", rdata, waited, count));
+  endtask
+
   // ===========================================================================
   // Smoke run
   // ===========================================================================
@@ -314,6 +329,19 @@ module tb;
     check(rdata == 32'd1, $sformatf("HITS[1] reads %0d", rdata));
     apb_read(ADDR_DELTA_OCC, rdata);
     check(rdata <= 32'd1, $sformatf("DELTA_OCC reads %0d", rdata));
+
+    // Once merged, the route is found in the trie, and a /64 under it in a
+    // chunk stage whose pointer skips bytes
+    wait_merges(1);
+    apb_read(ADDR_VRF_ROUTES, rdata);
+    check(rdata == 32'd1, $sformatf("VRF_ROUTES[0] reads %0d", rdata));
+    lookup(0, 0, 128'h2001_0db8_0001_0000_0000_0000_0000_0009, 8'h60, 1'b1, 77, 48);
+    send_command(OP_ADD, 0, 128'h2001_0db8_0001_0100_0000_0000_0000_0000, 64, 78, 16'h1235);
+    expect_status(16'h1235, STS_OK);
+    wait_merges(2);
+    lookup(3, 0, 128'h2001_0db8_0001_0100_0000_0000_0000_0009, 8'h61, 1'b1, 78, 64);
+    lookup(3, 0, 128'h2001_0db8_0001_0101_0000_0000_0000_0009, 8'h62, 1'b1, 77, 48);
+    lookup(3, 0, 128'h2001_0db8_0000_0100_0000_0000_0000_0009, 8'h63, 1'b0, 0, 0);
 
     finish_run();
   end
