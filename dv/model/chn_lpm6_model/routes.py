@@ -1,0 +1,74 @@
+# =============================================================================
+# routes.py : per-VRF IPv6 prefix table with the commit rule
+# =============================================================================
+
+from chn_model.routes import FOREVER, History
+
+from .commands import MAX_LEN, OP_DELETE, prefix_mask
+
+MASKS = [prefix_mask(length) for length in range(MAX_LEN + 1)]
+
+
+class RouteTable:
+    """Routes keyed (vrf, len, prefix), each a history of next hops.
+
+    A commit in cycle c is seen by lookups accepted in cycle c+1 or later.
+    """
+
+    def __init__(self):
+        self.routes = {}
+        self.lengths = {}
+        self.commits = 0
+
+    def commit(self, cycle, command):
+        key = (command.vrf, command.length, command.prefix & MASKS[command.length])
+        history = self.routes.get(key)
+        if history is None:
+            history = History(None)
+            self.routes[key] = history
+            lengths = self.lengths.setdefault(command.vrf, [])
+            lengths.append(command.length)
+            lengths.sort(reverse=True)
+        history.set(cycle, None if command.opcode == OP_DELETE else command.nh)
+        self.commits += 1
+
+    def route(self, vrf, length, prefix, cycle=FOREVER):
+        history = self.routes.get((vrf, length, prefix & MASKS[length]))
+        return None if history is None else history.at(cycle)
+
+    def lookup(self, vrf, address, cycle=FOREVER, below=MAX_LEN + 1):
+        """Longest route of vrf containing address and shorter than below: (hit, nh, len)."""
+        routes = self.routes
+        for length in self.lengths.get(vrf, ()):
+            if length >= below:
+                continue
+            history = routes.get((vrf, length, address & MASKS[length]))
+            if history is None:
+                continue
+            nh = history.at(cycle)
+            if nh is not None:
+                return True, nh, length
+        return False, 0, 0
+
+    def fallback(self, vrf, prefix, length, cycle=FOREVER):
+        """Fallback a delete carries: (valid, len, nh) of the longest shorter cover."""
+        hit, nh, cover = self.lookup(vrf, prefix, cycle, below=length)
+        return (1, cover, nh) if hit else (0, 0, 0)
+
+    def active(self, vrf=None, cycle=FOREVER):
+        """Routes present in a cycle as {(vrf, len, prefix): nh}."""
+        present = {}
+        for key, history in self.routes.items():
+            if vrf is not None and key[0] != vrf:
+                continue
+            nh = history.at(cycle)
+            if nh is not None:
+                present[key] = nh
+        return present
+
+    def count(self, vrf, cycle=FOREVER):
+        return sum(1 for key, history in self.routes.items() if key[0] == vrf and history.at(cycle) is not None)
+
+    def changed_since(self, vrf, cycle):
+        """Routes of vrf whose next hop changed after cycle."""
+        return [key for key, history in self.routes.items() if key[0] == vrf and history.changes[-1][0] > cycle]
