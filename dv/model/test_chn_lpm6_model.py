@@ -188,6 +188,15 @@ def test_full_rule_and_minimum():
     assert state.decide(1, 128) == CODE_OK
 
 
+def test_state_at_rest():
+    state = PoolState.empty(2, 4)
+    assert state.free[0] == 63 and not state.problems()
+    state.owned[1][0] = 2
+    assert state.problems()
+    state.free[0] -= 2
+    assert not state.problems()
+
+
 def test_bounds():
     state = PoolState.empty(2, 4)
     bounds = PoolBounds(state)
@@ -231,6 +240,9 @@ def test_register_map():
     assert not register_map.mapped(reg.vrf_max(2))
     assert register_map.illegal(reg.MERGE_SHARE, 1) and not register_map.illegal(reg.MERGE_SHARE, 2)
     assert register_map.illegal(reg.port_weight(3), 0x100)
+    assert register_map.illegal(reg.POOL_SELECT, 29) and register_map.illegal(reg.POOL_SELECT, reg.pool_select(0, 2))
+    assert not register_map.illegal(reg.POOL_SELECT, reg.pool_select(28, 1))
+    assert register_map[reg.POOL_FREE].reset == 63
     assert all(not register_map.mapped(address) for address in register_map.unmapped_samples())
     registers = Registers(register_map)
     registers.write(10, reg.VRF_ENABLE, 0x1, 0xF)

@@ -13,6 +13,7 @@ STAGES      = 15
 FRACTION    = 256
 FLOOR_PAGES = 16
 RESERVE     = 1
+ROOT_PAGES  = 1
 
 PAGE_LF1   = 16
 PAGE_CHUNK = 4
@@ -69,6 +70,11 @@ def pool_pages(pool, shift):
     return pool_words(pool, shift) // page_words(pool)
 
 
+def root_pages(pool):
+    """Pages that belong to no VRF: the empty segment every level-1 group shares."""
+    return ROOT_PAGES if pool == POOL_LF1 else 0
+
+
 def stage_of_len(length):
     return 1 if length <= 16 else (length - 1) >> 3
 
@@ -117,7 +123,7 @@ class PoolState:
         pages = [pool_pages(pool, shift) for pool in range(NUM_POOLS)]
         return cls(
             pages=pages,
-            free=list(pages),
+            free=[count - root_pages(pool) for pool, count in enumerate(pages)],
             owned=[[0] * NUM_POOLS for _ in range(num_vrf)],
             held=[[0] * NUM_POOLS for _ in range(num_vrf)],
             vrf_min=list(vrf_min or [0] * num_vrf),
@@ -186,7 +192,7 @@ class PoolState:
         found = []
         for pool in range(NUM_POOLS):
             owned = sum(row[pool] for row in self.owned)
-            if owned + self.free[pool] != self.pages[pool]:
+            if owned + self.free[pool] + root_pages(pool) != self.pages[pool]:
                 found.append(f"{pool_name(pool)}: {owned} owned and {self.free[pool]} free of {self.pages[pool]} pages")
             for vrf in range(len(self.owned)):
                 if self.held[vrf][pool]:
@@ -212,7 +218,6 @@ class PoolBounds:
         self.state = state
         self.granted = [[0] * NUM_POOLS for _ in range(len(state.owned))]
         self.granted_total = [0] * NUM_POOLS
-        self.lowest_margin = [state.margin(pool) for pool in range(NUM_POOLS)]
 
     def grant(self, vrf, length):
         hold = hold_pages(length)
@@ -242,7 +247,7 @@ class PoolBounds:
                 quota_possible = True
             if hold[pool] > maximum:
                 quota_certain = True
-            if self.lowest_margin[pool] - self.granted_total[pool] - RESERVE < hold[pool]:
+            if state.margin(pool) - self.granted_total[pool] - RESERVE < hold[pool]:
                 full_possible = True
         if quota_certain:
             return {CODE_QUOTA}

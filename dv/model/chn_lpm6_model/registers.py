@@ -7,7 +7,7 @@ from dataclasses import dataclass
 from chn_model.registers import merge_bytes
 from chn_model.routes import History
 
-from .pools import FRACTION, NUM_POOLS, pool_pages
+from .pools import FRACTION, NUM_POOLS, pool_pages, root_pages
 
 ID_VALUE = 0x43484E36
 PORTS    = 4
@@ -104,7 +104,7 @@ class RegisterMap:
             self._add(f"PORT_WEIGHT[{port}]", port_weight(port), "RW", 1, 0xFF)
         self._add("POOL_SELECT", POOL_SELECT, "RW", 0, 0xF1F)
         self._add("POOL_PAGES", POOL_PAGES, "RO", self.pages[0], 0x1FFF)
-        self._add("POOL_FREE", POOL_FREE, "RO", self.pages[0], 0x1FFF)
+        self._add("POOL_FREE", POOL_FREE, "RO", self.pages[0] - root_pages(0), 0x1FFF)
         self._add("POOL_OWNED", POOL_OWNED, "RO", 0, 0x1FFF)
         self._add("POOL_HELD", POOL_HELD, "RO", 0, 0x1FFF)
         for vrf in range(num_vrf):
@@ -143,6 +143,8 @@ class RegisterMap:
             return (value & 0x1F) < 2
         if PORT_WEIGHT <= address < PORT_WEIGHT + 4 * PORTS:
             return (value & 0xFF) == 0
+        if address == POOL_SELECT:
+            return (value & 0x1F) >= NUM_POOLS or (value >> 8 & 0xF) >= self.num_vrf
         return False
 
     def unmapped_samples(self):
