@@ -393,6 +393,13 @@ async def default_route_under_load(dut, rounds=4):
         if index % 2:
             commits += await send_all(env, [add(1, 0, 0, 30 + index), delete(1, 0, 0)], gap=(50, 150))
         commits += await send_all(env, [delete(0, 0, 0)], gap=(100, 200))
+
+    # VRF 1 disabled and enabled again under load
+    commits += await send_all(env, [add(1, 0, 0, 60)])
+    for enable in (0x1, env.map.vrf_bits):
+        await env.cycles(env.rng.randint(150, 300))
+        await env.write(reg.VRF_ENABLE, enable)
+    await send_all(env, [add(1, 0, 0, 61)], expect=(CODE_OK,))
     windows_covered(env, commits)
     begin = env.cycle - 400
     accepted = sum(1 for state in env.port for accept in state.accepts if accept >= begin)

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import ipaddress
+import random
 
 from chn_lpm6_model import (
     CODE_FULL,
@@ -14,6 +15,7 @@ from chn_lpm6_model import (
     OP_DELETE,
     OP_MODIFY,
     Command,
+    DeltaTable,
     PoolBounds,
     PoolState,
     RegisterMap,
@@ -100,6 +102,32 @@ def test_prefix_mask():
     assert prefix_mask(0) == 0
     assert prefix_mask(128) == (1 << 128) - 1
     assert prefix_mask(64) == ((1 << 64) - 1) << 64
+
+
+def test_delta_rule_matches_longest_match():
+    """Pending entries with rewritten fallbacks give the longest match at every step."""
+    generator = random.Random(0x6EED0901)
+    base = addr("2001:db8:1::")
+    lengths = (0, 32, 48, 56, 64, 120, 127, 128)
+    table = RouteTable()
+    delta = DeltaTable()
+    for step in range(3000):
+        length = generator.choice(lengths)
+        prefix = (base | generator.getrandbits(16) << 56 | generator.randrange(4)) & prefix_mask(length)
+        if generator.random() < 0.55:
+            command = Command(OP_ADD, 0, length, prefix, generator.randrange(1, 1 << 14))
+        else:
+            command = Command(OP_DELETE, 0, length, prefix)
+            command.fb_valid, command.fb_len, command.fb_nh = table.fallback(0, prefix, length)
+        table.commit(step, command)
+        delta.commit(command)
+        while delta.entries and generator.random() < 0.4:
+            delta.retire(generator.randrange(len(delta.entries)))
+        for _ in range(4):
+            target = (prefix | generator.getrandbits(128 - length)) if length < 128 else prefix
+            if generator.random() < 0.3:
+                target = base | generator.getrandbits(80)
+            assert delta.lookup(0, target) == table.lookup(0, target), (step, hex(target))
 
 
 # -----------------------------------------------------------------------------
@@ -223,7 +251,12 @@ def test_status_rules():
     rules.commit(300, Command(OP_DELETE, 0, 128, 1000))
     assert CODE_FULL in rules.legal(add, 0x3)
     assert CODE_FULL not in rules.legal(route(OP_DELETE, "2001:db8:1::/48"), 0x3)
-    rules.delta.seen_empty(301)
+    rules.pools.state.vrf_max[1] = 0
+    hosted = route(OP_ADD, "2001:db8:1::1/128", 4, vrf=1)
+    assert rules.legal(hosted, 0x3) == {CODE_QUOTA}
+    rules.delta.commit(302, hosted)
+    assert CODE_OK in rules.legal(hosted, 0x3)
+    rules.delta.seen_empty(303)
     assert rules.legal(route(OP_DELETE, "2001:db8:1::/48"), 0x3) == {CODE_OK}
 
 

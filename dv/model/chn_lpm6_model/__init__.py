@@ -23,6 +23,7 @@ from .commands import (
     malformed_reason,
     prefix_mask,
 )
+from .delta import DeltaTable
 from .pools import NUM_POOLS, PoolBounds, PoolState, hold_pages, pool_name, pool_pages, stage_of_len
 from .registers import RegisterMap, Registers
 from .routes import RouteTable
@@ -41,6 +42,7 @@ __all__ = [
     "OP_MODIFY",
     "Command",
     "DeltaBounds",
+    "DeltaTable",
     "PoolBounds",
     "PoolState",
     "RegisterMap",

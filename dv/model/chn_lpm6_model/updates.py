@@ -70,7 +70,12 @@ class StatusRules:
             return codes
         if self.pools is None:
             return codes | {CODE_OK, CODE_FULL}
-        return codes | self.pools.legal(command.vrf, command.length, quiet)
+        codes |= self.pools.legal(command.vrf, command.length, quiet)
+
+        # Overwriting a pending add holds nothing new, so it passes the memory check
+        if command.key in self.delta.most_used()[1]:
+            codes.add(CODE_OK)
+        return codes
 
     def commit(self, cycle, command):
         self.delta.commit(cycle, command)
