@@ -879,8 +879,8 @@ async def reset_first_cycle(dut):
             env.error(f"the first APB read completed {access - env.reset_release} cycles after reset ended")
         await env.wait_ready()
         await env.wait_status(record.command.seq)
-        if record.transfer != env.ready_cycle:
-            env.error(f"command offered before ready transferred in {record.transfer}, ready rose in {env.ready_cycle}")
+        if record.start != env.cmd_first_ready:
+            env.error(f"command offered before ready started in {record.start}, cmd_tready rose in {env.cmd_first_ready}")
         for port, state in enumerate(env.port):
             if not state.transfer_at_ready:
                 env.error(f"port {port}: the request offered when ready rose did not transfer in that cycle")

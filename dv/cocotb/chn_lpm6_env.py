@@ -39,12 +39,15 @@ LATENCY       = 110
 LATENCY_LIMIT = 112
 ISSUE_DELAY   = 2
 CREDITS       = 32
+READY_AFTER   = 2
+RESET_DELAY   = 2
 LOOKUP_WATCH  = 4000
 STATUS_WATCH  = 60000
 MERGE_WATCH   = 200000
 ERROR_LIMIT   = int(os.environ.get("CHN_ERROR_LIMIT", "40"))
 
 DEFAULT_PARAMS = {"NUM_VRF": 2, "POOL_SHIFT": 4}
+INIT_LIMITS    = {"reduced": 20000, "full": 40000}
 
 
 def build_parameters():
@@ -68,11 +71,17 @@ class CommandRecord:
     beats: int = 2
     expect: tuple = None
     queued: int = -1
+    start: int = -1
     transfer: int = -1
     legal: set = None
     reason: str = None
     status: Status = None
     status_cycle: int = -1
+
+
+@dataclass
+class Lpm6PortState(PortState):
+    first_ready: int = None
 
 
 # -----------------------------------------------------------------------------
@@ -105,7 +114,8 @@ class Lpm6Env(Env):
         self.reset_release = None
         self.check_init_time = False
         self.next_seq = 1
-        self.pool_known = None
+        self.cmd_first_ready = None
+        self.init_limit = INIT_LIMITS["full" if self.pool_shift == 0 else "reduced"]
         self._reset_model()
 
         self.req_valid = PackedPorts(dut.lookup_req_valid, PORTS, 1)
@@ -120,7 +130,7 @@ class Lpm6Env(Env):
         self.rsp_tag = PackedPorts(dut.lookup_rsp_tag, PORTS, 8)
         self.req_ready = PackedPorts(dut.lookup_req_ready, PORTS, 1)
         self.drive_groups = [self.req_valid, self.req_vrf, self.req_addr, self.req_tag, self.credit]
-        self.port = [PortState() for _ in range(PORTS)]
+        self.port = [Lpm6PortState() for _ in range(PORTS)]
 
     def _reset_model(self):
         self.table = RouteTable()
@@ -149,6 +159,77 @@ class Lpm6Env(Env):
             await RisingEdge(self.dut.clk)
             if self.cycle - start > limit:
                 raise TestFailure(f"{what} not seen within {limit} cycles")
+
+    # -------------------------------------------------------------------------
+    # Cycle monitor
+    # -------------------------------------------------------------------------
+
+    def _sample(self):
+        dut = self.dut
+        if read_bit(dut.rst_n) == 0:
+            if not self.in_reset:
+                self._enter_reset()
+            self._check_quiet("while rst_n is low")
+            return
+        if self.in_reset:
+            self.in_reset = False
+            self.reset_release = self.cycle
+            self.ready_cycle = None
+            self.cmd_first_ready = None
+            for state in self.port:
+                state.first_ready = None
+
+        ready = self.req_ready.read()
+        cmd_ready = read_bit(dut.cmd_tready)
+        if self.req_ready.unknown or cmd_ready is None:
+            self.error("lookup_req_ready or cmd_tready is unknown out of reset")
+        if self.ready_cycle is None:
+            if any(ready) or cmd_ready:
+                self.ready_cycle = self.cycle
+                took = self.cycle - self.reset_release
+                if took > self.init_limit + RESET_DELAY + READY_AFTER:
+                    if self.check_init_time:
+                        self.error(f"ports ready {took} cycles after reset, over {self.init_limit}")
+                    else:
+                        self.log.warning("ports ready %d cycles after reset", took)
+            else:
+                self._check_quiet("during initialization")
+                self._sample_apb()
+                return
+
+        self._first_ready(ready, cmd_ready)
+        self._sample_lookups(ready)
+        self._sample_results()
+        self._sample_commands(cmd_ready)
+        self._sample_status()
+        self._sample_apb()
+
+    def _first_ready(self, ready, cmd_ready):
+        if self.cycle > self.ready_cycle + READY_AFTER:
+            return
+        for port, state in enumerate(self.port):
+            if ready[port] and state.first_ready is None:
+                state.first_ready = self.cycle
+                state.transfer_at_ready = state.offer is not None
+        if cmd_ready and self.cmd_first_ready is None:
+            self.cmd_first_ready = self.cycle
+        if self.cycle == self.ready_cycle + READY_AFTER:
+            late = [port for port, state in enumerate(self.port) if state.first_ready is None]
+            if late or self.cmd_first_ready is None:
+                self.error(
+                    f"ports not ready {READY_AFTER} cycles after the first (lookup ports {late} late, "
+                    f"command ready in {self.cmd_first_ready})"
+                )
+
+    def _sample_lookups(self, ready):
+        for port, state in enumerate(self.port):
+            offer = state.offer
+            if offer is not None and ready[port]:
+                offer.transfer = self.cycle
+                state.pending.append(offer)
+                state.offer = None
+            if state.pending and self.cycle - state.pending[0].transfer > LOOKUP_WATCH:
+                raise TestFailure(f"port {port}: request from cycle {state.pending[0].transfer} has no result")
 
     # -------------------------------------------------------------------------
     # Lookup traffic
@@ -329,6 +410,8 @@ class Lpm6Env(Env):
     def _sample_commands(self, cmd_ready):
         if not cmd_ready or not read_bit(self.dut.cmd_tvalid):
             return
+        if not self.cmd_beats:
+            self.frame_start = self.cycle
         self.cmd_beats.append(int(self.dut.cmd_tdata.value))
         if not read_bit(self.dut.cmd_tlast):
             return
@@ -339,6 +422,7 @@ class Lpm6Env(Env):
         if record is None or record.transfer >= 0:
             self.error(f"command frame with seq {command.seq} was not sent by the testbench")
             return
+        record.start = self.frame_start
         record.transfer = self.cycle
         enabled = self.regs.vrf_enable.at(self.cycle)
         record.reason = malformed_reason(command, enabled, self.num_vrf, len(beats))
