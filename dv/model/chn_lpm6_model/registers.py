@@ -2,9 +2,7 @@
 # registers.py : IPv6 engine register map and write rules
 # =============================================================================
 
-from dataclasses import dataclass
-
-from chn_model.registers import merge_bytes
+from chn_model.registers import Register, hits, lookups, merge_bytes, port_weight
 from chn_model.routes import History
 
 from .pools import FRACTION, NUM_POOLS, pool_pages, root_pages
@@ -40,10 +38,6 @@ STS_COUNTERS = (STS_OK, STS_QUOTA, STS_FULL, STS_MALFORMED)
 POOL_QUERY   = (POOL_PAGES, POOL_FREE, POOL_OWNED, POOL_HELD)
 
 
-def port_weight(port):
-    return PORT_WEIGHT + 4 * port
-
-
 def vrf_min(vrf):
     return VRF_MIN + 8 * vrf
 
@@ -56,14 +50,6 @@ def vrf_routes(vrf):
     return VRF_ROUTES + 4 * vrf
 
 
-def lookups(port):
-    return LOOKUPS + 8 * port
-
-
-def hits(port):
-    return HITS + 8 * port
-
-
 def pool_select(pool, vrf=0):
     return (pool & 0x1F) | (vrf & 0xF) << 8
 
@@ -71,19 +57,6 @@ def pool_select(pool, vrf=0):
 # -----------------------------------------------------------------------------
 # Register map of one build
 # -----------------------------------------------------------------------------
-
-
-@dataclass
-class Register:
-    name: str
-    address: int
-    access: str
-    reset: int
-    mask: int
-
-    @property
-    def writable(self):
-        return self.access in ("RW", "counter")
 
 
 class RegisterMap:

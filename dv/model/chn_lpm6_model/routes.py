@@ -3,22 +3,19 @@
 # =============================================================================
 
 from chn_model.routes import FOREVER, History
+from chn_model.routes import RouteTable as Ipv4RouteTable
 
 from .commands import MAX_LEN, OP_DELETE, prefix_mask
 
 MASKS = [prefix_mask(length) for length in range(MAX_LEN + 1)]
 
 
-class RouteTable:
+class RouteTable(Ipv4RouteTable):
     """Routes keyed (vrf, len, prefix), each a history of next hops.
 
     A commit in cycle c is seen by lookups accepted in cycle c+1 or later.
+    Fallbacks and the routes present come from the IPv4 table, on these keys.
     """
-
-    def __init__(self):
-        self.routes = {}
-        self.lengths = {}
-        self.commits = 0
 
     def commit(self, cycle, command):
         key = (command.vrf, command.length, command.prefix & MASKS[command.length])
@@ -49,22 +46,6 @@ class RouteTable:
             if nh is not None:
                 return True, nh, length
         return False, 0, 0
-
-    def fallback(self, vrf, prefix, length, cycle=FOREVER):
-        """Fallback a delete carries: (valid, len, nh) of the longest shorter cover."""
-        hit, nh, cover = self.lookup(vrf, prefix, cycle, below=length)
-        return (1, cover, nh) if hit else (0, 0, 0)
-
-    def active(self, vrf=None, cycle=FOREVER):
-        """Routes present in a cycle as {(vrf, len, prefix): nh}."""
-        present = {}
-        for key, history in self.routes.items():
-            if vrf is not None and key[0] != vrf:
-                continue
-            nh = history.at(cycle)
-            if nh is not None:
-                present[key] = nh
-        return present
 
     def count(self, vrf, cycle=FOREVER):
         return sum(1 for key, history in self.routes.items() if key[0] == vrf and history.at(cycle) is not None)
