@@ -959,8 +959,9 @@ async def fairness(dut, window=3000):
             env.error(f"saturated: port {port} waited {wait} cycles at the arbiter")
     await env.drain_lookups()
 
-    # Weights 1 to 4
-    weights = [1, 2, 3, 4]
+    # A port's credits carry at most 32 lookups a result latency, about 0.28 of
+    # the slots, so the weights keep every share below that
+    weights = [2, 3, 3, 3]
     for port, weight in enumerate(weights):
         await env.write(reg.port_weight(port), weight)
     env.all_ports(source)
@@ -978,8 +979,9 @@ async def fairness(dut, window=3000):
     for port in range(env.ports):
         await env.write(reg.port_weight(port), 1)
 
-    # Port 0 at triple its share; the others ask a little over their quarter
-    offered = [3.0 / env.ports if port == 0 else 1.1 / env.ports for port in range(env.ports)]
+    # Port 0 at triple its share. The others ask for more than their quarter
+    # and reach their credit limit, so a fair arbiter leaves them a quarter.
+    offered = [3.0 / env.ports if port == 0 else 1.2 / env.ports for port in range(env.ports)]
     for port in range(env.ports):
         env.traffic(port, source, valid_rate=offered[port])
     await env.cycles(200)
@@ -987,6 +989,7 @@ async def fairness(dut, window=3000):
     await env.cycles(window)
     end = env.cycle
     counts = shares(env, begin, end)
+    env.figure("port 0 at triple its share gets %.4f of the slots", counts[0] / (end - begin))
     for port in range(1, env.ports):
         slots = counts[port] / (end - begin)
         wait = max_wait(env, port, begin, end)
