@@ -823,8 +823,8 @@ async def reset_mid_traffic(dut):
     env.all_ports(plan_source(generator, plans), credit_rate=0.0)
     await env.cycles(LATENCY + 200)
     for port, state in enumerate(env.port):
-        if state.results != CREDITS:
-            env.error(f"port {port}: {state.results} results with {CREDITS} credits and none returned since reset")
+        if state.results != CREDITS + len(state.returns):
+            env.error(f"port {port}: {state.results} results with {CREDITS} credits and {len(state.returns)} returned since reset")
     env.stop_traffic()
     for state in env.port:
         state.credit_rate = 1.0
