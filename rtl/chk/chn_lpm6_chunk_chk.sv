@@ -41,6 +41,23 @@ module chn_lpm6_chunk_chk
 
   default disable iff (!rst_n);
 
+  // Checks that look back over several cycles start once as many cycles have
+  // passed since reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  int unsigned settle_count;
+  logic        settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= 0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1;
+    end
+  end
+
+  assign settled = settle_count >= SETTLE_CYCLES;
+
   l6_pointer_t target_in;
   l6_pointer_t target_out;
   logic        walk_in;
@@ -71,28 +88,28 @@ module chn_lpm6_chunk_chk
   end
 
   a_leaf_pop_on_token :
-  assert property (leaf_merge_pop == ($past(level_in.slot.token, LEAF_OFFSET) && merge_leaf_req.valid))
+  assert property (settled |-> leaf_merge_pop == ($past(level_in.slot.token, LEAF_OFFSET) && merge_leaf_req.valid))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("stage %0d leaf pop without a token and a request, or a request skipped", STAGE);
   end
 
   a_chunk_read_response :
-  assert property (chunk_merge_rsp.valid == $past(chunk_merge_pop && !merge_chunk_req.write, RAM_LATENCY))
+  assert property (settled |-> chunk_merge_rsp.valid == $past(chunk_merge_pop && !merge_chunk_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("stage %0d chunk read response missing or without a read", STAGE);
   end
 
   a_cover_read_response :
-  assert property (cover_merge_rsp.valid == $past(cover_merge_pop && !merge_cover_req.write, RAM_LATENCY))
+  assert property (settled |-> cover_merge_rsp.valid == $past(cover_merge_pop && !merge_cover_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("stage %0d cover read response missing or without a read", STAGE);
   end
 
   a_leaf_read_response :
-  assert property (leaf_merge_rsp.valid == $past(leaf_merge_pop && !merge_leaf_req.write, RAM_LATENCY))
+  assert property (settled |-> leaf_merge_rsp.valid == $past(leaf_merge_pop && !merge_leaf_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("stage %0d leaf read response missing or without a read", STAGE);

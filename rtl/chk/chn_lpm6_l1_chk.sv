@@ -36,6 +36,23 @@ module chn_lpm6_l1_chk
 
   default disable iff (!rst_n);
 
+  // Checks that look back over several cycles start once as many cycles have
+  // passed since reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  int unsigned settle_count;
+  logic        settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= 0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1;
+    end
+  end
+
+  assign settled = settle_count >= SETTLE_CYCLES;
+
   // ===========================================================================
   // Merge tokens
   // ===========================================================================
@@ -48,21 +65,21 @@ module chn_lpm6_l1_chk
   end
 
   a_lf1_pop_on_token :
-  assert property (lf1_merge_pop == ($past(slot_s1.token, LF1_OFFSET) && merge_lf1_req.valid))
+  assert property (settled |-> lf1_merge_pop == ($past(slot_s1.token, LF1_OFFSET) && merge_lf1_req.valid))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("LF1 pop without a token and a request, or a request skipped");
   end
 
   a_g1_read_response :
-  assert property (g1_merge_rsp.valid == $past(g1_merge_pop && !merge_g1_req.write, RAM_LATENCY))
+  assert property (settled |-> g1_merge_rsp.valid == $past(g1_merge_pop && !merge_g1_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("G1 read response missing or without a read");
   end
 
   a_lf1_read_response :
-  assert property (lf1_merge_rsp.valid == $past(lf1_merge_pop && !merge_lf1_req.write, RAM_LATENCY))
+  assert property (settled |-> lf1_merge_rsp.valid == $past(lf1_merge_pop && !merge_lf1_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("LF1 read response missing or without a read");

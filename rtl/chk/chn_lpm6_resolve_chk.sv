@@ -31,6 +31,23 @@ module chn_lpm6_resolve_chk
 
   default disable iff (!rst_n);
 
+  // Checks that look back over several cycles start once as many cycles have
+  // passed since reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
+
+  int unsigned settle_count;
+  logic        settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= 0;
+    end else if (!settled) begin
+      settle_count <= settle_count + 1;
+    end
+  end
+
+  assign settled = settle_count >= SETTLE_CYCLES;
+
   // ===========================================================================
   // Default route access
   // ===========================================================================
@@ -43,7 +60,7 @@ module chn_lpm6_resolve_chk
   end
 
   a_def_read_response :
-  assert property (def_merge_rsp.valid == $past(def_merge_pop && !merge_def_req.write, RAM_LATENCY))
+  assert property (settled |-> def_merge_rsp.valid == $past(def_merge_pop && !merge_def_req.write, RAM_LATENCY))
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
     $error("default route read response missing or without a read");
@@ -62,7 +79,9 @@ module chn_lpm6_resolve_chk
 
   for (genvar p = 0; p < L6_PORTS; p++) begin : g_port
     a_result_latency :
-    assert property (lookup_rsp_valid[p] == $past(level_in.slot.valid && level_in.slot.port == PORT_W'(p), OUT_CYCLES))
+    assert property (settled |-> lookup_rsp_valid[p] == $past(
+        level_in.slot.valid && level_in.slot.port == PORT_W'(p), OUT_CYCLES
+    ))
     else begin
       chn_lpm6_lookup_chk_pkg::failures++;
       $error("port %0d result not exactly %0d cycles after its resolve cycle", p, OUT_CYCLES);
