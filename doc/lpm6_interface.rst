@@ -501,11 +501,11 @@ act as 256. In pool k with N[k] pages they give
 pages. A VRF's unmet minimum is unmet[v][k] = max(0, min[v][k] − owned[v][k]),
 where owned[v][k] is its usage in pool k.
 
-An add or modify that needs a new delta entry, or that overwrites a pending
-delete, holds whole pages in every pool that its merge can grow, from its
-commit until its delta entry retires. An add or modify that overwrites a
-pending entry which already holds pages holds nothing new. Deletes and
-commands on the default route hold nothing. The hold h[k] depends on the
+An add or modify holds whole pages in every pool that its merge can grow, from
+its commit until its delta entry retires, unless it overwrites a pending entry
+which already holds pages. A delete that overwrites a pending add keeps that
+add's hold until the entry retires. Deletes and commands on the default route
+take no hold of their own. The hold h[k] depends on the
 prefix length and the stage s = ⌈len/8⌉ − 1 of a length above 16, as listed
 below in pages.
 
@@ -645,6 +645,16 @@ below.
    * - Adds of several VRFs on one pool
      - Decided one at a time. Each decision sees the holds of every earlier
        ok decision, so committed holds never exceed the free pages.
+   * - A delete overwrites a pending add of its key
+     - The entry becomes a tombstone and keeps the add's hold until it
+       retires. A later add on the key then takes no new hold.
+   * - VRF_MIN or VRF_MAX written while adds of the VRF are pending
+     - Holds already granted stay. Decisions after the write's access phase
+       use the new value.
+   * - POOL_FREE, POOL_OWNED or POOL_HELD read while a merge takes or frees
+       pages
+     - Each value is a count from one of the cycles up to the access phase.
+       The three registers are not guaranteed to show one cycle together.
    * - Delete in a VRF whose pools are full
      - Answered ok when a delta entry is available. Its merge borrows the
        reserve page (section 7.4) and retires.
