@@ -15,6 +15,9 @@ module chn_lpm6_merge_chk
     input logic merge_delta_retire,
     input logic merge_regs_done,
     input logic busy,
+    input logic long_held,
+    input logic offer_long,
+    input logic merge_delta_round_start,
 
     input logic                                               ramq_idle,
     input logic       [L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_count,
@@ -32,12 +35,15 @@ module chn_lpm6_merge_chk
     input m6_access_t                                         cover_push,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic          merge_alloc_req_valid,
-    input logic          alloc_merge_req_ready,
-    input l6_alloc_req_t merge_alloc_req,
-    input logic          merge_alloc_free_valid,
-    input logic          alloc_merge_free_ready,
-    input l6_free_req_t  merge_alloc_free
+    input logic                             merge_alloc_req_valid,
+    input logic                             alloc_merge_req_ready,
+    input l6_alloc_req_t                    merge_alloc_req,
+    input logic                             merge_alloc_free_valid,
+    input logic                             store_node_start,
+    input logic                             store_lent,
+    input logic          [L6_NUM_POOLS-1:0] alloc_merge_lent,
+    input logic                             alloc_merge_free_ready,
+    input l6_free_req_t                     merge_alloc_free
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -85,8 +91,30 @@ module chn_lpm6_merge_chk
   a_done_with_retire :
   assert property (@(posedge clk) disable iff (!rst_n) merge_regs_done == merge_delta_retire);
 
+  // The buffer offers no second long entry while one is held
+  a_one_long_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && long_held |-> !offer_long);
+
+  // Every step of a long entry, its last included, starts a round
+  a_round_per_step :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_delta_round_start |-> long_held && busy);
+
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid && !busy);
+
+  // ===========================================================================
+  // Reserve pages
+  // ===========================================================================
+
+  // Only the last node a step stores may sit in a reserve page, because only
+  // its blocks are moved back
+  a_one_lent_node :
+  assert property (@(posedge clk) disable iff (!rst_n) store_node_start |-> !store_lent);
+
+  // Every step ends with its borrowed reserve pages home
+  a_reserve_home :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire || (merge_delta_round_start && long_held) |-> alloc_merge_lent == '0);
 
   // ===========================================================================
   // Queues and tokens

@@ -47,12 +47,10 @@ module chn_lpm6_merge
     input  logic                              alloc_merge_rsp_valid,
     input  logic           [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
     input  logic                              alloc_merge_rsp_page,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                              alloc_merge_rsp_lent,
     input  logic           [L6_NUM_POOLS-1:0] alloc_merge_lent,
     input  logic                              alloc_merge_quiet,
     input  logic           [L6_NUM_POOLS-1:0] alloc_merge_credit,
-    // verilator lint_on UNUSEDSIGNAL
     output logic                              merge_alloc_free_valid,
     input  logic                              alloc_merge_free_ready,
     output l6_free_req_t                      merge_alloc_free,
@@ -85,6 +83,7 @@ module chn_lpm6_merge
   logic             [    L6_NUM_RAMS-1:0]                       ramq_empty;
   logic                                                         ramq_idle;
   logic                                                         token_quiet;
+  logic                                                         token_commit_ok;
 
   logic                                                         intake_seq_start;
   l6_delta_route_t                                              entry_q;
@@ -119,6 +118,22 @@ module chn_lpm6_merge
   l6_pool_t                                                     store_alloc_pool;
   logic             [        CLASS_W-1:0]                       store_alloc_class;
 
+  logic                                                         seq_store_step;
+  m6_reloc_t                                                    store_seq_reloc;
+  logic                                                         seq_reloc_start;
+  m6_reloc_t                                                    seq_reloc_rec;
+  logic                                                         reloc_seq_done;
+  logic                                                         reloc_busy;
+  logic                                                         reloc_ramq_push_valid;
+  m6_access_t                                                   reloc_ramq_push;
+  logic                                                         reloc_alloc_req_valid;
+  l6_pool_t                                                     reloc_alloc_pool;
+  logic             [        CLASS_W-1:0]                       reloc_alloc_class;
+  logic                                                         reloc_alloc_free_valid;
+  l6_free_req_t                                                 reloc_alloc_free;
+  logic                                                         store_alloc_req_valid;
+  logic                                                         store_alloc_free_valid;
+  l6_free_req_t                                                 store_alloc_free;
   logic                                                         seq_cover_start;
   logic                                                         seq_cover_delete;
   l6_route_t                                                    seq_cover_route;
@@ -129,16 +144,57 @@ module chn_lpm6_merge
   // Intake and retirement
   // ===========================================================================
 
+  // Running entry
   logic                                                         busy_q;
   logic             [    DELTA_IDX_W-1:0]                       entry_idx_q;
   logic                                                         entry_charged_q;
   l6_pool_pages_t                                               hold_left_q;
+  l6_pool_pages_t                                               hold_first_q;
+  logic             [     G1_INDEX_W-1:0]                       group_q;
+  logic             [       G1_INDEX_W:0]                       groups_left_q;
+  logic                                                         entry_long;
+  logic                                                         entry_last;
+  logic                                                         entry_present;
 
-  assign merge_delta_take = init_done && !busy_q && delta_merge_valid;
-  assign merge_delta_retire = seq_intake_done;
+  // Long entry held between its group steps
+  logic                                                         long_held_q;
+  logic                                                         long_suspended_q;
+  l6_delta_route_t                                              long_entry_q;
+  logic             [    DELTA_IDX_W-1:0]                       long_idx_q;
+  logic                                                         long_charged_q;
+  l6_pool_pages_t                                               long_hold_q;
+  l6_pool_pages_t                                               long_first_q;
+  logic             [     G1_INDEX_W-1:0]                       long_group_q;
+  logic             [       G1_INDEX_W:0]                       long_left_q;
+  logic                                                         long_present_q;
+  logic                                                         resume;
+  logic             [                1:0]                       round_wait_q;
+  logic                                                         step_end;
+
+  // Groups of a long entry
+  logic             [     G1_INDEX_W-1:0]                       offer_group;
+  logic             [       G1_INDEX_W:0]                       offer_groups;
+
+  assign offer_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W] &
+                       ~(G1_INDEX_W'(10'h3ff) >> delta_merge_route.len);
+  assign offer_groups = l6_long_entry(
+      delta_merge_route.len
+  ) ? ((G1_INDEX_W + 1)'(1) << (L6_LEN_W'(G1_INDEX_W) - delta_merge_route.len)) : (G1_INDEX_W + 1)'(1);
+
+  assign entry_long = l6_long_entry(entry_q.len);
+  assign entry_last = groups_left_q == (G1_INDEX_W + 1)'(1);
+  assign entry_present = seq_intake_present || (entry_long && long_present_q);
+
+  // A long entry resumes once the round that its last step started is over.
+  // The buffer judges a round two cycles after its start, so its done flag is
+  // read only from the third cycle.
+  assign resume = init_done && !busy_q && long_suspended_q && (round_wait_q == '0) && delta_merge_round_done;
+  assign merge_delta_take = init_done && !busy_q && !resume && delta_merge_valid;
+  assign step_end = seq_intake_done && entry_long && !entry_last;
+  assign merge_delta_retire = seq_intake_done && !step_end;
   assign merge_delta_retire_idx = entry_idx_q;
-  assign merge_delta_round_start = 1'b0;
-  assign merge_delta_long_held = busy_q && l6_long_entry(entry_q.len);
+  assign merge_delta_round_start = seq_intake_done && entry_long;
+  assign merge_delta_long_held = long_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,40 +204,111 @@ module chn_lpm6_merge
       entry_idx_q      <= '0;
       entry_charged_q  <= 1'b0;
       hold_left_q      <= '0;
+      hold_first_q     <= '0;
+      group_q          <= '0;
+      groups_left_q    <= '0;
+      long_held_q      <= 1'b0;
+      long_suspended_q <= 1'b0;
+      long_entry_q     <= '0;
+      long_idx_q       <= '0;
+      long_charged_q   <= 1'b0;
+      long_hold_q      <= '0;
+      long_first_q     <= '0;
+      long_group_q     <= '0;
+      long_left_q      <= '0;
+      long_present_q   <= 1'b0;
+      round_wait_q     <= '0;
     end else begin
-      intake_seq_start <= merge_delta_take;
+      intake_seq_start <= merge_delta_take || resume;
+
+      if (merge_delta_round_start) begin
+        round_wait_q <= 2'd3;
+      end else if (round_wait_q != '0) begin
+        round_wait_q <= round_wait_q - 1'b1;
+      end
+
       if (merge_delta_take) begin
         busy_q          <= 1'b1;
         entry_q         <= delta_merge_route;
         entry_idx_q     <= delta_merge_idx;
         entry_charged_q <= delta_merge_charged;
         hold_left_q     <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+        hold_first_q    <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+        group_q         <= offer_group;
+        groups_left_q   <= offer_groups;
+        if (l6_long_entry(delta_merge_route.len)) begin
+          long_held_q    <= 1'b1;
+          long_present_q <= 1'b0;
+        end
+      end else if (resume) begin
+        busy_q           <= 1'b1;
+        long_suspended_q <= 1'b0;
+        entry_q          <= long_entry_q;
+        entry_idx_q      <= long_idx_q;
+        entry_charged_q  <= long_charged_q;
+        hold_left_q      <= long_hold_q;
+        hold_first_q     <= long_first_q;
+        group_q          <= long_group_q;
+        groups_left_q    <= long_left_q;
+      end else if (step_end) begin
+        // Suspend at the next group, so the round's short entries run whole
+        busy_q           <= 1'b0;
+        long_suspended_q <= 1'b1;
+        long_entry_q     <= entry_q;
+        long_idx_q       <= entry_idx_q;
+        long_charged_q   <= entry_charged_q;
+        long_hold_q      <= hold_left_q;
+        long_first_q     <= hold_first_q;
+        long_group_q     <= group_q + 1'b1;
+        long_left_q      <= groups_left_q - 1'b1;
+        long_present_q   <= entry_present;
       end else if (seq_intake_done) begin
         busy_q <= 1'b0;
+        if (entry_long) begin
+          long_held_q <= 1'b0;
+        end
       end
-      if (alloc_merge_rsp_valid && alloc_merge_rsp_page && (hold_left_q[store_alloc_pool] != '0)) begin
-        hold_left_q[store_alloc_pool] <= hold_left_q[store_alloc_pool] - 1'b1;
+
+      // Pages taken from the hold, and whole pages the allocator gives back to it.
+      // Neither can arrive in the cycle an entry is taken or resumed.
+      for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+        if (!merge_delta_take && !resume) begin
+          hold_left_q[pool] <= hold_left_q[pool] + L6_HOLD_W'(alloc_merge_credit[pool]) -
+            L6_HOLD_W'(alloc_merge_rsp_valid && alloc_merge_rsp_page && (store_alloc_pool == l6_pool_t'(pool)) &&
+                       (hold_left_q[pool] != '0));
+        end
       end
     end
   end
 
   // Unused hold pages go back when the entry retires
-  assign merge_alloc_release_valid = seq_intake_done && entry_charged_q;
-  assign merge_alloc_release_vrf = entry_q.vrf;
+  assign merge_alloc_release_valid = merge_delta_retire && entry_charged_q;
+  assign merge_alloc_release_vrf   = entry_q.vrf;
   assign merge_alloc_release_pages = hold_left_q;
-  assign merge_alloc_credit_valid = '0;
+  // The hold is refilled up to its first size while the entry runs
+  always_comb begin
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      merge_alloc_credit_valid[pool] = busy_q && entry_charged_q && !seq_intake_done &&
+                                       (hold_left_q[pool] < hold_first_q[pool]);
+    end
+  end
   assign merge_alloc_credit_vrf = entry_q.vrf;
 
   // Route counts
-  assign merge_regs_done = seq_intake_done;
-  assign merge_regs_route_valid = seq_intake_done && (entry_q.del ? seq_intake_present : !seq_intake_present);
+  assign merge_regs_done = merge_delta_retire;
+  assign merge_regs_route_valid = merge_delta_retire && (entry_q.del ? entry_present : !entry_present);
   assign merge_regs_route_vrf = entry_q.vrf;
   assign merge_regs_route_add = !entry_q.del;
 
+  // The copy-back runs only while the store is idle, so the two never ask together
+  assign merge_alloc_req_valid = store_alloc_req_valid || reloc_alloc_req_valid;
   assign merge_alloc_req.vrf = entry_q.vrf;
-  assign merge_alloc_req.pool = store_alloc_pool;
-  assign merge_alloc_req.size_class = store_alloc_class;
-  assign merge_alloc_req.mode = (hold_left_q[store_alloc_pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
+  assign merge_alloc_req.pool = reloc_busy ? reloc_alloc_pool : store_alloc_pool;
+  assign merge_alloc_req.size_class = reloc_busy ? reloc_alloc_class : store_alloc_class;
+  assign merge_alloc_req.mode = reloc_busy ? ALLOC_OWN :
+                                (hold_left_q[store_alloc_pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
+  assign merge_alloc_free_valid = store_alloc_free_valid || reloc_alloc_free_valid;
+  assign merge_alloc_free = reloc_busy ? reloc_alloc_free : store_alloc_free;
 
   // ===========================================================================
   // Tokens in flight
@@ -201,6 +328,24 @@ module chn_lpm6_merge
 
   assign token_quiet = (flight_q == '0) && !fe_merge_grant;
 
+  // A token granted before the entry was taken may not have reached a RAM yet,
+  // and a lookup accepted behind it, before the entry became visible, would
+  // see a write it carries there. Writes that lookups can see therefore wait
+  // until every such token has passed the default route RAM.
+  logic [M6_FLIGHT_W-1:0] early_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_flight_q <= '0;
+    end else if (merge_delta_take || resume) begin
+      early_flight_q <= (flight_q > M6_FLIGHT_W'(1)) ? flight_q - 1'b1 : '0;
+    end else if (early_flight_q != '0) begin
+      early_flight_q <= early_flight_q - 1'b1;
+    end
+  end
+
+  assign token_commit_ok = early_flight_q == '0;
+
   // ===========================================================================
   // Sequencer, builder, store and cover rewrite
   // ===========================================================================
@@ -210,6 +355,7 @@ module chn_lpm6_merge
       .rst_n               (rst_n),
       .intake_seq_start    (intake_seq_start),
       .intake_seq_entry    (entry_q),
+      .intake_seq_group    (group_q),
       .seq_intake_done     (seq_intake_done),
       .seq_intake_present  (seq_intake_present),
       .seq_ramq_push_valid (seq_ramq_push_valid),
@@ -226,12 +372,17 @@ module chn_lpm6_merge
       .build_seq_done      (build_seq_done),
       .build_seq_result    (build_result),
       .seq_store_start     (seq_store_start),
+      .seq_store_step      (seq_store_step),
       .seq_store_cmd       (seq_store_cmd),
       .seq_store_free_push (seq_store_free_push),
       .seq_store_free      (seq_store_free),
       .store_seq_done      (store_seq_done),
       .store_seq_pointer   (store_seq_pointer),
       .store_seq_group_word(store_seq_group_word),
+      .store_seq_reloc     (store_seq_reloc),
+      .seq_reloc_start     (seq_reloc_start),
+      .seq_reloc_rec       (seq_reloc_rec),
+      .reloc_seq_done      (reloc_seq_done),
       .seq_cover_start     (seq_cover_start),
       .seq_cover_delete    (seq_cover_delete),
       .seq_cover_route     (seq_cover_route),
@@ -265,12 +416,14 @@ module chn_lpm6_merge
       .clk                     (clk),
       .rst_n                   (rst_n),
       .seq_store_start         (seq_store_start),
+      .seq_store_step          (seq_store_step),
       .seq_store_cmd           (seq_store_cmd),
       .seq_store_free_push     (seq_store_free_push),
       .seq_store_free          (seq_store_free),
       .store_seq_done          (store_seq_done),
       .store_seq_pointer       (store_seq_pointer),
       .store_seq_group_word    (store_seq_group_word),
+      .store_seq_reloc         (store_seq_reloc),
       .build_store_result      (build_result),
       .build_store_heads_new   (build_heads_new),
       .build_store_count_before(build_count_before),
@@ -284,15 +437,43 @@ module chn_lpm6_merge
       .ramq_store_count        (ramq_count),
       .ramq_store_idle         (ramq_idle),
       .token_store_quiet       (token_quiet),
-      .merge_alloc_req_valid   (merge_alloc_req_valid),
+      .token_store_commit_ok   (token_commit_ok),
+      .merge_alloc_req_valid   (store_alloc_req_valid),
       .alloc_merge_req_ready   (alloc_merge_req_ready),
       .store_alloc_pool        (store_alloc_pool),
       .store_alloc_class       (store_alloc_class),
       .alloc_merge_rsp_valid   (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr    (alloc_merge_rsp_addr),
-      .merge_alloc_free_valid  (merge_alloc_free_valid),
+      .alloc_merge_rsp_lent    (alloc_merge_rsp_lent),
+      .merge_alloc_free_valid  (store_alloc_free_valid),
       .alloc_merge_free_ready  (alloc_merge_free_ready),
-      .merge_alloc_free        (merge_alloc_free)
+      .merge_alloc_free        (store_alloc_free)
+  );
+
+  chn_lpm6_merge_reloc u_reloc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_reloc_start       (seq_reloc_start),
+      .seq_reloc_rec         (seq_reloc_rec),
+      .seq_reloc_vrf         (entry_q.vrf),
+      .reloc_seq_done        (reloc_seq_done),
+      .reloc_busy            (reloc_busy),
+      .reloc_ramq_push_valid (reloc_ramq_push_valid),
+      .reloc_ramq_push       (reloc_ramq_push),
+      .ramq_reloc_count      (ramq_count),
+      .ram_merge_rsp         (ram_merge_rsp),
+      .ramq_reloc_idle       (ramq_idle),
+      .alloc_merge_lent      (alloc_merge_lent),
+      .alloc_merge_quiet     (alloc_merge_quiet),
+      .reloc_alloc_req_valid (reloc_alloc_req_valid),
+      .alloc_merge_req_ready (alloc_merge_req_ready),
+      .reloc_alloc_pool      (reloc_alloc_pool),
+      .reloc_alloc_class     (reloc_alloc_class),
+      .alloc_merge_rsp_valid (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr  (alloc_merge_rsp_addr),
+      .reloc_alloc_free_valid(reloc_alloc_free_valid),
+      .alloc_merge_free_ready(alloc_merge_free_ready),
+      .reloc_alloc_free      (reloc_alloc_free)
   );
 
   chn_lpm6_merge_cover u_cover (
@@ -302,6 +483,7 @@ module chn_lpm6_merge
       .seq_cover_len         (entry_q.len),
       .seq_cover_route       (seq_cover_route),
       .seq_cover_start       (seq_cover_start),
+      .token_cover_commit_ok (token_commit_ok),
       .build_cover_push_valid(build_cover_push_valid),
       .build_cover_push_leaf (build_cover_push_leaf),
       .cover_ramq_push_valid (cover_ramq_push_valid),
@@ -341,6 +523,10 @@ module chn_lpm6_merge
       if (cover_ramq_push_valid && (cover_ramq_push.ram == l6_ram_t'(r))) begin
         push_valid = 1'b1;
         push       = cover_ramq_push;
+      end
+      if (reloc_ramq_push_valid && (reloc_ramq_push.ram == l6_ram_t'(r))) begin
+        push_valid = 1'b1;
+        push       = reloc_ramq_push;
       end
       for (int unsigned port = 0; port < 2; port++) begin
         if (store_ramq_push_valid[port] && (store_ramq_push[port].ram == l6_ram_t'(r))) begin

@@ -35,6 +35,7 @@ module tb;
   logic            [ DELTA_IDX_W-1:0] merge_delta_retire_idx;
   logic                               merge_delta_round_start;
   logic                               merge_delta_long_held;
+  logic                               round_done = 1'b1;
   l6_ram_req_t     [ L6_NUM_RAMS-1:0] merge_ram_req;
   logic            [ L6_NUM_RAMS-1:0] ram_merge_pop;
   l6_ram_rsp_t     [ L6_NUM_RAMS-1:0] ram_merge_rsp;
@@ -42,6 +43,11 @@ module tb;
   logic                               alloc_merge_req_ready;
   l6_alloc_req_t                      merge_alloc_req;
   logic                               alloc_merge_rsp_valid;
+  logic                               alloc_merge_rsp_page;
+  logic                               alloc_merge_rsp_lent;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_lent;
+  logic                               alloc_merge_quiet;
+  logic            [L6_NUM_POOLS-1:0] alloc_merge_credit;
   logic            [ POOL_ADDR_W-1:0] alloc_merge_rsp_addr;
   logic                               merge_alloc_free_valid;
   l6_free_req_t                       merge_alloc_free;
@@ -73,7 +79,7 @@ module tb;
       .merge_delta_retire_idx   (merge_delta_retire_idx),
       .merge_delta_round_start  (merge_delta_round_start),
       .merge_delta_long_held    (merge_delta_long_held),
-      .delta_merge_round_done   (1'b0),
+      .delta_merge_round_done   (round_done),
       .merge_ram_req            (merge_ram_req),
       .ram_merge_pop            (ram_merge_pop),
       .ram_merge_rsp            (ram_merge_rsp),
@@ -82,11 +88,11 @@ module tb;
       .merge_alloc_req          (merge_alloc_req),
       .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
       .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
-      .alloc_merge_rsp_page     (1'b0),
-      .alloc_merge_rsp_lent     (1'b0),
-      .alloc_merge_lent         ('0),
-      .alloc_merge_quiet        (1'b1),
-      .alloc_merge_credit       ('0),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .alloc_merge_credit       (alloc_merge_credit),
       .merge_alloc_free_valid   (merge_alloc_free_valid),
       .alloc_merge_free_ready   (1'b1),
       .merge_alloc_free         (merge_alloc_free),
@@ -219,25 +225,128 @@ module tb;
   bit          alloc_busy = 0;
   int unsigned alloc_addr;
 
+  // Freed blocks are handed out again once the reclaim delay has passed, so a
+  // block freed while still reachable is overwritten
+  typedef struct {
+    int unsigned addr;
+    int unsigned size_class;
+    int unsigned cycle;
+  } free_block_t;
+
+  free_block_t free_list[L6_NUM_POOLS][$];
+  bit          reused;
+  int unsigned reuses = 0;
+
   assign alloc_merge_req_ready = !alloc_busy;
+
+  // Hold pages of each entry as the allocator model counts them: a block that
+  // opens a page under ALLOC_HOLD takes one, a credit gives one back. Pages
+  // are booked to the entry the engine is running.
+  int hold_of [256][L6_NUM_POOLS];
+  bit alloc_page;
+
+  // Reserve pages. While squeeze is set every ALLOC_RESERVE request is placed
+  // in its pool's reserve page, as when the VRF's own pages are full. Frees
+  // come home after the reclaim delay, and a lent page comes home either when
+  // its block is freed or, at random, once the step's frees are home, as when
+  // the replaced blocks left a whole page.
+  bit                squeeze = 0;
+  bit                home_random = 0;
+  bit                alloc_lent;
+  int unsigned       lent_addr      [L6_NUM_POOLS];
+  int unsigned       last_free = 0;
+  int unsigned       lends = 0;
+  bit                freed_since_lend[L6_NUM_POOLS];
+  int unsigned       returns = 0;
+
+  assign alloc_merge_quiet = (now > last_free + L6_RECLAIM_DELAY);
+
+  always @(negedge clk) begin
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_delta_take) begin
+      l6_pool_pages_t first;
+      first = delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
+      for (int p = 0; p < L6_NUM_POOLS; p++) hold_of[delta_merge_idx][p] = first[p];
+    end
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      if (alloc_merge_credit[p]) hold_of[dut.entry_idx_q][p]++;
+    end
+    if (merge_alloc_release_valid) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        if (merge_alloc_release_pages[p] != hold_of[merge_delta_retire_idx][p]) begin
+          $error("release of pool %0d gives %0d hold pages, the allocator model counts %0d", p,
+                 merge_alloc_release_pages[p], hold_of[merge_delta_retire_idx][p]);
+          errors++;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     alloc_merge_rsp_valid <= 1'b0;
+    alloc_merge_rsp_page  <= 1'b0;
+    alloc_merge_rsp_lent  <= 1'b0;
+    if (now == last_free + L6_RECLAIM_DELAY) begin
+      for (int p = 0; p < L6_NUM_POOLS; p++) begin
+        if (alloc_merge_lent[p] && freed_since_lend[p] && home_random && ($urandom_range(1) == 0)) begin
+          alloc_merge_lent[p] <= 1'b0;
+        end
+      end
+    end
     if (merge_alloc_req_valid && alloc_merge_req_ready) begin
       int unsigned size;
       size = 1 << merge_alloc_req.size_class;
       alloc_addr = (alloc_next[merge_alloc_req.pool] + size - 1) & ~(size - 1);
-      alloc_next[merge_alloc_req.pool] = alloc_addr + size;
+      reused = 0;
+      foreach (free_list[merge_alloc_req.pool][i]) begin
+        if (!reused && (free_list[merge_alloc_req.pool][i].size_class == merge_alloc_req.size_class) &&
+            (now > free_list[merge_alloc_req.pool][i].cycle + L6_RECLAIM_DELAY)) begin
+          alloc_addr = free_list[merge_alloc_req.pool][i].addr;
+          free_list[merge_alloc_req.pool].delete(i);
+          freed[merge_alloc_req.pool].delete(alloc_addr);
+          reused = 1;
+          reuses++;
+        end
+      end
+      if (!reused) alloc_next[merge_alloc_req.pool] = alloc_addr + size;
       if (alloc_next[merge_alloc_req.pool] > 65536) begin
         $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
         errors++;
+      end
+            alloc_lent = squeeze && (merge_alloc_req.mode == ALLOC_RESERVE);
+      if (alloc_lent) begin
+        if (alloc_merge_lent[merge_alloc_req.pool]) begin
+          $error("reserve page of pool %0d lent while already lent", merge_alloc_req.pool);
+          errors++;
+        end
+        alloc_addr = 32'hc000 + (1 << l6_pool_top(merge_alloc_req.pool)) * lends;
+        lent_addr[merge_alloc_req.pool] = alloc_addr;
+        freed_since_lend[merge_alloc_req.pool] = 0;
+        alloc_merge_lent[merge_alloc_req.pool] <= 1'b1;
+        lends++;
+      end
+      alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
+                   ((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0);
+      if (alloc_page) begin
+        if (hold_of[dut.entry_idx_q][merge_alloc_req.pool] == 0) begin
+          $error("pool %0d: a hold page taken with none left", merge_alloc_req.pool);
+          errors++;
+        end
+        hold_of[dut.entry_idx_q][merge_alloc_req.pool]--;
       end
       alloc_busy = 1;
       alloc_due  = now + ALLOC_LATENCY;
     end
     if (alloc_busy && (now == alloc_due)) begin
-      alloc_merge_rsp_valid <= 1'b1;
+            alloc_merge_rsp_valid <= 1'b1;
       alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
+      alloc_merge_rsp_page  <= alloc_page;
+      alloc_merge_rsp_lent  <= alloc_lent;
       alloc_busy = 0;
     end
     if (merge_alloc_free_valid) begin
@@ -246,6 +355,16 @@ module tb;
         errors++;
       end
       freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
+      if (merge_alloc_free.addr < 16'hc000) begin
+        free_list[merge_alloc_free.pool].push_back('{addr: merge_alloc_free.addr,
+                                                    size_class: merge_alloc_free.size_class, cycle: now});
+      end
+      last_free = now;
+      freed_since_lend[merge_alloc_free.pool] = 1;
+      if (alloc_merge_lent[merge_alloc_free.pool] && (merge_alloc_free.addr == lent_addr[merge_alloc_free.pool])) begin
+        alloc_merge_lent[merge_alloc_free.pool] <= 1'b0;
+        returns++;
+      end
     end
   end
 
@@ -475,16 +594,23 @@ module tb;
 
   // While an entry is merged its delta entry stays visible, so a lookup
   // accepted in any cycle must give the longest match of the table with the
-  // entry applied, from the trie as it stood then combined with the entry
-  bit              flight_active = 0;
-  int unsigned     flight_first;
-  int unsigned     flight_retire;
-  int              flight_vrf;
-  l6_delta_route_t flight_entry;
-  route_s          flight_after[$];
-  bit [127:0]      flight_addr[8];
+  // entry applied, from the trie as it stood then combined with the entry. A
+  // lookup accepted before the entry was offered must see none of its writes.
+  // Entries follow each other at once, so two records are kept, one for the
+  // entry under merge and one for the entry before it.
+  localparam int unsigned FLIGHT_BEFORE = L6_CYC_RESOLVE + 2;
+
+  bit              flight_active [2];
+  int unsigned     flight_first  [2];
+  int unsigned     flight_retire [2];
+  int              flight_vrf    [2];
+  l6_delta_route_t flight_entry  [2];
+  route_s          flight_before [2][$];
+  route_s          flight_after  [2][$];
+  bit      [127:0] flight_addr   [2][8];
+  string           flight_label  [2];
+  int              flight_slot = 0;
   int unsigned     flight_probes = 0;
-  string           flight_label;
 
   function automatic l6_route_t longest_in(input route_s list[$], input bit [127:0] addr);
     l6_route_t best;
@@ -497,40 +623,111 @@ module tb;
     return best;
   endfunction
 
-  task automatic flight_probe(input int accept, input bit [127:0] addr);
+  // Result by the resolve rule: the visible entry decides when it matches
+  // and the trie has nothing as long, else the trie, else the default route
+  function automatic l6_route_t resolve_at(input int vrf, input bit [127:0] addr, input int accept,
+                                           input bit entry_visible, input l6_delta_route_t entry);
     l6_route_t trie;
+    trie = trie_lookup(vrf, addr, accept, 1'b0);
+    if (entry_visible && (int'(entry.vrf) == vrf) && (((addr ^ entry.prefix) & mask_of(entry.len)) == '0) &&
+        (!trie.valid || (trie.len <= entry.len))) begin
+      return entry.del ? entry.fallback : '{valid: 1'b1, len: entry.len, nh: entry.nh};
+    end
+    if (trie.valid) return trie;
+    return l6_route_t'(read_at(L6_RAM_DEF, vrf, accept));
+  endfunction
+
+  task automatic flight_probe(input int slot, input int accept, input bit [127:0] addr);
     l6_route_t got;
     l6_route_t want;
-    bit        delta_match;
-    trie = trie_lookup(flight_vrf, addr, accept, 1'b0);
-    delta_match = (accept <= int'(flight_retire)) &&
-                  (((addr ^ flight_entry.prefix) & mask_of(flight_entry.len)) == '0);
-    if (delta_match && (!trie.valid || (trie.len <= flight_entry.len))) begin
-      got = flight_entry.del ? flight_entry.fallback : '{valid: 1'b1, len: flight_entry.len, nh: flight_entry.nh};
-    end else if (trie.valid) begin
-      got = trie;
+    int        other;
+    other = 1 - slot;
+    if (accept < int'(flight_first[slot])) begin
+      got  = resolve_at(flight_vrf[slot], addr, accept,
+                        (accept >= int'(flight_first[other])) && (accept <= int'(flight_retire[other])),
+                        flight_entry[other]);
+      want = longest_in(flight_before[slot], addr);
     end else begin
-      got = l6_route_t'(read_at(L6_RAM_DEF, flight_vrf, accept));
+      got  = resolve_at(flight_vrf[slot], addr, accept, accept <= int'(flight_retire[slot]), flight_entry[slot]);
+      want = longest_in(flight_after[slot], addr);
     end
-    want = longest_in(flight_after, addr);
     flight_probes++;
     if (got != want) begin
       $error("%s: lookup accepted in cycle %0d on %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d",
-             flight_label, accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
+             flight_label[slot], accept, addr, got.valid, got.len, got.nh, want.valid, want.len, want.nh);
       errors++;
     end
   endtask
 
   always @(posedge clk) begin
-    if (flight_active && (now >= L6_LATENCY)) begin
-      int accept;
-      accept = now - L6_LATENCY;
-      if ((accept >= int'(flight_first)) && (accept <= int'(flight_retire) + 4) && (accept % 3 == 0)) begin
-        for (int k = 0; k < 2; k++) begin
-          flight_probe(accept, flight_addr[((accept / 3) * 2 + k) % 8]);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (flight_active[slot] && (now >= L6_LATENCY)) begin
+        int accept;
+        int start;
+        accept = now - L6_LATENCY;
+        start  = int'(flight_first[slot]) - int'(FLIGHT_BEFORE);
+        if (start < int'(flight_first[1-slot])) start = int'(flight_first[1-slot]);
+        if ((accept >= start) && (accept <= int'(flight_retire[slot]) + 4) && (accept % 3 == slot)) begin
+          for (int k = 0; k < 2; k++) begin
+            flight_probe(slot, accept, flight_addr[slot][((accept/3)*2+k)%8]);
+          end
         end
+        if (accept > int'(flight_retire[slot]) + 4) flight_active[slot] = 0;
       end
-      if (accept > int'(flight_retire) + 4) flight_active = 0;
+    end
+  end
+
+  // ===========================================================================
+  // Merge cases reached
+  // ===========================================================================
+
+  // Counted from the sequencer's decisions, so the summary shows that every
+  // case of the walk was taken at least once
+  int unsigned seen_rebuild = 0;
+  int unsigned seen_new = 0;
+  int unsigned seen_above = 0;
+  int unsigned seen_branch = 0;
+  int unsigned seen_parent = 0;
+  int unsigned seen_removal = 0;
+  int unsigned seen_collapse = 0;
+  int unsigned seen_kept = 0;
+  int unsigned seen_dense = 0;
+  int unsigned seen_covers = 0;
+  int unsigned seen_move_group = 0;
+  int unsigned seen_move_segment = 0;
+  int unsigned seen_move_dense = 0;
+  int unsigned seen_move_chunk = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_seq.state_q.name() == "ST_DECIDE") begin
+      case (dut.u_seq.job_q.name())
+        "JOB_ROUTE": begin
+          seen_rebuild++;
+          if ((dut.u_seq.node_stage_q != 1) && !dut.build_result.occupied) seen_removal++;
+        end
+        "JOB_NEW": begin
+          if (dut.u_seq.case_q.name() == "CASE_NEW") seen_new++;
+          if (dut.u_seq.case_q.name() == "CASE_ABOVE") seen_above++;
+          if (dut.u_seq.case_q.name() == "CASE_BRANCH") seen_branch++;
+        end
+        "JOB_PARENT": seen_parent++;
+        default: ;
+      endcase
+      if ((dut.u_seq.node_stage_q != 1) && (dut.build_result.count > SPARSE_HEADS) && !dut.u_seq.node_dense_q) begin
+        seen_dense++;
+      end
+    end
+    if ((dut.u_seq.state_q.name() == "ST_CHILD_WAIT") && dut.u_seq.collapse_check_q &&
+        dut.ram_merge_rsp[dut.u_seq.child_cover_ram].valid) begin
+      if (dut.u_seq.child_cover_after.valid) seen_kept++;
+      else seen_collapse++;
+    end
+    if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
+    if (dut.u_reloc.state_q.name() == "ST_FREE") begin
+      if (dut.u_reloc.move_q.name() == "MOVE_CHUNK") seen_move_chunk++;
+      else if (dut.u_reloc.rec_q.group) seen_move_group++;
+      else if (dut.u_reloc.rec_q.dense) seen_move_dense++;
+      else seen_move_segment++;
     end
   end
 
@@ -552,6 +749,8 @@ module tb;
     bit              count_add;
     int unsigned     start;
     int              errors_before;
+    int unsigned     merge_time;
+    int              slot;
     prefix = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
     fallback = longest(vrf, prefix, len);
@@ -570,32 +769,36 @@ module tb;
       };
     end
 
-    // Table after the entry, and the addresses looked up through its merge
-    flight_after = routes[vrf];
+    // Table before and after the entry, and the addresses looked up through
+    // its merge, in a record whose previous window has closed
+    slot = flight_slot;
+    while (flight_active[slot]) @(posedge clk);
+    flight_before[slot] = routes[vrf];
+    flight_after[slot]  = routes[vrf];
     if (del) begin
-      if (existing >= 0) flight_after.delete(existing);
+      if (existing >= 0) flight_after[slot].delete(existing);
     end else if (existing >= 0) begin
-      flight_after[existing].nh = nh;
+      flight_after[slot][existing].nh = nh;
     end else begin
-      flight_after.push_back('{prefix: prefix, len: len, nh: nh});
+      flight_after[slot].push_back('{prefix: prefix, len: len, nh: nh});
     end
-    flight_addr[0] = prefix;
-    flight_addr[1] = prefix | ~mask_of(len);
+    flight_addr[slot][0] = prefix;
+    flight_addr[slot][1] = prefix | ~mask_of(len);
     for (int k = 2; k < 8; k++) begin
       bit [127:0] noise;
       int         near;
       noise = {$urandom, $urandom, $urandom, $urandom};
       near  = (k < 5) ? len : ((len > 8 * (k - 2)) ? len - 8 * (k - 2) : 0);
-      flight_addr[k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
+      flight_addr[slot][k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
     end
 
     @(negedge clk);
-    flight_vrf     = vrf;
-    flight_entry   = entry;
-    flight_label   = label;
-    flight_first   = now;
-    flight_retire  = 32'h3fff_ffff;
-    flight_active  = 1;
+    flight_vrf[slot]    = vrf;
+    flight_entry[slot]  = entry;
+    flight_label[slot]  = label;
+    flight_first[slot]  = now;
+    flight_retire[slot] = 32'h3fff_ffff;
+    flight_active[slot] = 1;
     delta_merge_valid   = 1'b1;
     delta_merge_idx     = DELTA_IDX_W'(entry_count);
     delta_merge_route   = entry;
@@ -618,10 +821,12 @@ module tb;
       $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
       errors++;
     end
-    flight_retire = now;
+    flight_retire[slot] = now;
+    flight_slot = 1 - slot;
     counted   = merge_regs_route_valid;
     count_add = merge_regs_route_add;
-    if ((now - start) > merge_cycles_max) merge_cycles_max = now - start;
+    merge_time = now - start;
+    if (merge_time > merge_cycles_max) merge_cycles_max = merge_time;
     entry_count++;
 
     // Reference after the entry
@@ -636,16 +841,124 @@ module tb;
         errors++;
       end
     end
-    routes[vrf] = flight_after;
+    routes[vrf] = flight_after[slot];
 
-    // Let the last token pass every RAM, and the replayed lookups catch up,
-    // before reading back
-    repeat (L6_LATENCY + 8) @(posedge clk);
+    // Every write has been performed once the entry retires, so the trie is
+    // read back at once and the next entry follows while tokens are in flight
+    if (alloc_merge_lent != '0) begin
+      $error("%s: retired with reserve pages %h still lent", label, alloc_merge_lent);
+      errors++;
+    end
     probe_all(vrf, prefix, len, label);
     check_all(label);
     if (errors == errors_before) passed++;
     else failed++;
-    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, now - start);
+    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, merge_time);
+  endtask
+
+  // A long entry with short adds offered in the rounds between its steps, as
+  // the delta buffer does. Lookups are checked once all of them have retired.
+  task automatic long_with_rounds(input bit del, input int vrf, input bit [127:0] prefix, input int len,
+                                  input int nh, input route_s shorts[$], input string label);
+    l6_delta_route_t entry;
+    int              long_idx;
+    int              fallback;
+    int              existing;
+    int              next;
+    int              rounds;
+    int              errors_before;
+    route_s          applied;
+    errors_before = errors;
+    prefix   = prefix & mask_of(len);
+    existing = find_route(vrf, prefix, len);
+    fallback = longest(vrf, prefix, len);
+    entry = '0;
+    entry.del = del;
+    entry.vrf = VRF_W'(vrf);
+    entry.prefix = prefix;
+    entry.len = L6_LEN_W'(len);
+    entry.nh = del ? '0 : NH_W'(nh);
+    if (del && (fallback >= 0)) begin
+      entry.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][fallback].len), nh: NH_W'(routes[vrf][fallback].nh)};
+    end
+    long_idx = entry_count;
+    entry_count++;
+
+    @(negedge clk);
+    delta_merge_valid   = 1'b1;
+    delta_merge_idx     = DELTA_IDX_W'(long_idx);
+    delta_merge_route   = entry;
+    delta_merge_charged = !del;
+    @(posedge clk);
+    while (!merge_delta_take) @(posedge clk);
+    @(negedge clk);
+    delta_merge_valid = 1'b0;
+
+    next   = 0;
+    rounds = 0;
+    forever begin
+      @(posedge clk);
+      if (merge_delta_round_start) rounds++;
+      if (merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(long_idx))) break;
+      if (merge_delta_round_start) begin
+        if (next < shorts.size()) begin
+          @(negedge clk);
+          round_done          = 1'b0;
+          delta_merge_valid   = 1'b1;
+          delta_merge_idx     = DELTA_IDX_W'(entry_count);
+          delta_merge_route   = '0;
+          delta_merge_route.vrf    = VRF_W'(vrf);
+          delta_merge_route.prefix = shorts[next].prefix & mask_of(shorts[next].len);
+          delta_merge_route.len    = L6_LEN_W'(shorts[next].len);
+          delta_merge_route.nh     = NH_W'(shorts[next].nh);
+          delta_merge_charged = 1'b1;
+          @(posedge clk);
+          while (!merge_delta_take) @(posedge clk);
+          @(negedge clk);
+          delta_merge_valid = 1'b0;
+          while (!(merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(entry_count)))) @(posedge clk);
+          entry_count++;
+          applied = shorts[next];
+          applied.prefix = applied.prefix & mask_of(applied.len);
+          if (find_route(vrf, applied.prefix, applied.len) < 0) routes[vrf].push_back(applied);
+          else routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
+          next++;
+          @(negedge clk);
+          round_done = 1'b1;
+        end
+      end
+    end
+
+    // The long entry last
+    existing = find_route(vrf, prefix, len);
+    if (del) begin
+      if (existing >= 0) routes[vrf].delete(existing);
+    end else if (existing >= 0) begin
+      routes[vrf][existing].nh = nh;
+    end else begin
+      routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
+    end
+    repeat (L6_LATENCY + 8) @(posedge clk);
+    probe_all(vrf, prefix, len, label);
+    foreach (shorts[i]) probe_all(vrf, shorts[i].prefix & mask_of(shorts[i].len), shorts[i].len, label);
+    check_all(label);
+    if (rounds != (1 << (10 - len))) begin
+      $error("%s: %0d rounds started, expected one per group", label, rounds);
+      errors++;
+    end
+    if (next != ((shorts.size() < rounds) ? shorts.size() : rounds - 1)) begin
+      $error("%s: %0d of %0d short entries merged between steps", label, next, shorts.size());
+      errors++;
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+    $display("%-44s %s VRF %0d /%0d  %0d rounds, %0d short entries between steps", label, del ? "delete" : "add   ",
+             vrf, len, rounds, next);
+
+    // Short entries left for the round after the last step
+    for (int k = next; k < shorts.size(); k++) begin
+      merge(0, vrf, shorts[k].prefix, shorts[k].len, shorts[k].nh, "short add after the long entry");
+    end
   endtask
 
   function automatic bit [127:0] v6(input bit [15:0] a, input bit [15:0] b = 0, input bit [15:0] c = 0,
@@ -665,7 +978,11 @@ module tb;
     delta_merge_idx       = '0;
     delta_merge_route     = '0;
     delta_merge_charged   = 1'b0;
-    alloc_merge_rsp_valid = 1'b0;
+        alloc_merge_rsp_valid = 1'b0;
+    alloc_merge_rsp_page  = 1'b0;
+    alloc_merge_rsp_lent  = 1'b0;
+    alloc_merge_lent      = '0;
+    alloc_merge_credit    = '0;
     alloc_merge_rsp_addr  = '0;
     ram_merge_rsp         = '0;
     for (int p = 0; p < L6_NUM_POOLS; p++) alloc_next[p] = (p == L6_POOL_LF1) ? 16 : 0;
@@ -716,6 +1033,20 @@ module tb;
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 50, "V6-2 /56 in the dense parent");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0002, 16'h0100), 64, 51, "V6-2 sibling parting at the parent");
 
+    // Deletes whose copies go to the reserve pages and come back
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0900), 64, 0, "delete in a dense node, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0700), 56, 0, "/56 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0a00), 64, 0, "delete in a dense node, reserve lent");
+    squeeze = 0;
+    merge(0, 0, v6(16'h3001), 16, 67, "level-1 /16 in a group of its own");
+    merge(0, 0, v6(16'h3002), 16, 68, "second level-1 /16 in the group");
+    squeeze = 1;
+    merge(1, 0, v6(16'h3001), 16, 0, "level-1 delete, reserve lent");
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0b00), 64, 0, "delete in a dense node, reserve lent");
+    
+    squeeze = 0;
+
     // A route above an existing deeper node, and its delete
     merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 60, "/48 for the node above");
     merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 61, "/64 under it");
@@ -725,6 +1056,14 @@ module tb;
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 0, "/64 delete, node removed");
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 0, "/48 delete, node removed");
 
+    // A branch above a node shallower than the route, and a removal whose
+    // parent position takes a level-1 route
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 64, "branch above a shallower node");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 0, "its delete, the branch collapses");
+    merge(0, 1, v6(16'h2001), 16, 65, "level-1 /16 over the sites");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 66, "/48 below the level-1 route");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'haaaa), 48, 0, "its delete, the group takes the route back");
+
     // Loopbacks and long path skips
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0100, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 70, "/128 under a /64");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0001), 128, 71,
@@ -733,11 +1072,35 @@ module tb;
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 72,
           "second /128 parting at byte 15");
     merge(0, 0, v6(16'h2001, 16'h0db8, 16'h0077), 60, 73, "/60 above two /128s");
+    squeeze = 1;
+    merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0077, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), 128, 0,
+          "delete in a sparse node, reserve lent");
+    squeeze = 0;
 
     // Long entries in group steps
     merge(0, 0, v6(16'h2000), 8, 80, "long /8 add over 4 groups");
     merge(0, 1, v6(16'h4000), 6, 81, "long /6 add over 16 groups");
     merge(1, 0, v6(16'h2000), 8, 0, "long /8 delete");
+    begin
+      route_s shorts[$];
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001), len: 48, nh: 90});
+      shorts.push_back('{prefix: v6(16'h3000, 16'h0002), len: 32, nh: 91});
+      shorts.push_back('{prefix: v6(16'h3001, 16'h0002, 16'h0003, 16'h0004), len: 64, nh: 92});
+      shorts.push_back('{prefix: v6(16'h3003, 16'h0001, 16'h0100), len: 56, nh: 93});
+      long_with_rounds(0, 0, v6(16'h3000), 8, 94, shorts, "long /8 add with short adds in its rounds");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h3002, 16'h0005), len: 40, nh: 95});
+      long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
+    end
+
+    // Covers of many nodes below one route: 128 /64s parting at byte 6, then
+    // a /49 over all of them
+    for (int k = 0; k < 128; k++) begin
+      merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005, 16'(k << 8)), 64, 200 + k, "/64 below a dense branch node");
+    end
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 199, "/49 over 128 nodes");
+    merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 198, "/49 modify over 128 nodes");
+    merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0005), 49, 0, "/49 delete over 128 nodes");
 
     // Random churn under a few sites
     for (int k = 0; k < RANDOM_OPS; k++) begin
@@ -749,6 +1112,8 @@ module tb;
       len = lens[$urandom_range(13)];
       prefix = {16'h2001, 16'h0db8, 14'h0, 2'($urandom), 12'h0, 4'($urandom), 8'($urandom), $urandom, $urandom};
       prefix[63:0] = ($urandom_range(3) == 0) ? {$urandom, $urandom} : {60'h0, 4'($urandom)};
+      squeeze     = ($urandom_range(2) == 0);
+      home_random = 1;
       if ((routes[vrf].size() != 0) && ($urandom_range(2) == 0)) begin
         int pick;
         pick = $urandom_range(routes[vrf].size() - 1);
@@ -760,6 +1125,23 @@ module tb;
 
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
+    squeeze = 0;
+    while (flight_active[0] || flight_active[1]) @(posedge clk);
+    $display("reserve pages lent %0d, returned by copy-back %0d, blocks reused after reclaim %0d", lends, returns,
+             reuses);
+    $display("cases: rebuild %0d, new node %0d, node above %0d, branch %0d, parent rebuild %0d, removal %0d,",
+             seen_rebuild, seen_new, seen_above, seen_branch, seen_parent, seen_removal);
+    $display("       collapse %0d, one-pointer node kept %0d, sparse to dense %0d, cover writes %0d", seen_collapse,
+             seen_kept, seen_dense, seen_covers);
+    $display("       copy-back of a group segment %0d, sparse segment %0d, dense segment %0d, chunk %0d",
+             seen_move_group, seen_move_segment, seen_move_dense, seen_move_chunk);
+    if ((seen_rebuild == 0) || (seen_new == 0) || (seen_above == 0) || (seen_branch == 0) || (seen_parent == 0) ||
+        (seen_removal == 0) || (seen_collapse == 0) || (seen_kept == 0) || (seen_dense == 0) || (seen_covers == 0) ||
+        (seen_move_group == 0) || (seen_move_segment == 0) || (seen_move_dense == 0) || (seen_move_chunk == 0)) begin
+      $error("a merge case was never reached");
+      errors++;
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (errors != 0) begin
       $error("lpm6 merge bench: %0d errors", errors);
