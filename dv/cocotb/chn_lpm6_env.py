@@ -75,6 +75,9 @@ class CommandRecord:
     transfer: int = -1
     legal: set = None
     reason: str = None
+    enabled: int = 0
+    frame_beats: int = 0
+    queued_ahead: int = 0
     status: Status = None
     status_cycle: int = -1
 
@@ -424,12 +427,26 @@ class Lpm6Env(Env):
             return
         record.start = self.frame_start
         record.transfer = self.cycle
-        enabled = self.regs.vrf_enable.at(self.cycle)
-        record.reason = malformed_reason(command, enabled, self.num_vrf, len(beats))
-        quiet = self.commits_since_known == 0 and not self.outstanding - {command.seq}
+        record.enabled = self.regs.vrf_enable.at(self.cycle)
+        record.frame_beats = len(beats)
+        record.reason = malformed_reason(command, record.enabled, self.num_vrf, len(beats))
+        record.queued_ahead = self.queued_ahead(record.command)
+        if record.reason:
+            record.legal = {CODE_MALFORMED}
+
+    def _legal(self, record):
+        """Statuses the model allows, on the state in which the command was decided.
+
+        Decisions wait for the previous decided status, so every earlier ok
+        command has committed by the time this status transfers.
+        """
         self.rules.pools.state.vrf_min, self.rules.pools.state.vrf_max = self.regs.fractions(self.cycle)
-        record.legal = self.rules.legal(
-            record.command, enabled, len(beats), self.queued_ahead(record.command), quiet=quiet
+        return self.rules.legal(
+            record.command,
+            record.enabled,
+            record.frame_beats,
+            record.queued_ahead,
+            quiet=self.commits_since_known == 0,
         )
 
     def _sample_status(self):
@@ -451,6 +468,8 @@ class Lpm6Env(Env):
         if record.transfer < 0:
             self.error(f"status seq {status.seq} arrives before its command transferred")
             record.legal = set(CODE_NAMES)
+        elif record.legal is None:
+            record.legal = self._legal(record)
         self.outstanding.discard(status.seq)
         record.status = status
         record.status_cycle = self.cycle
