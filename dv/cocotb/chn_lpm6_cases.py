@@ -143,8 +143,9 @@ async def check_counters(env):
             env.error(f"{env.map.name(address)} reads {seen}, expected {expected}")
 
 
-def windows_covered(env, commits, half=20):
-    """Every port saw accepts on both sides of every commit cycle."""
+async def windows_covered(env, commits, half=20):
+    """Every port saw accepts on both sides of every commit cycle, once their results are in."""
+    await env.cycles(LATENCY + half + 10)
     for cycle in commits:
         for port, state in enumerate(env.port):
             first = bisect.bisect_left(state.accepts, cycle - half)
@@ -400,7 +401,7 @@ async def default_route_under_load(dut, rounds=4):
         await env.cycles(env.rng.randint(150, 300))
         await env.write(reg.VRF_ENABLE, enable)
     await send_all(env, [add(1, 0, 0, 61)], expect=(CODE_OK,))
-    windows_covered(env, commits)
+    await windows_covered(env, commits)
     begin = env.cycle - 400
     accepted = sum(1 for state in env.port for accept in state.accepts if accept >= begin)
     env.figure("%d lookups accepted in the last 400 cycles on an empty table", accepted)
@@ -456,8 +457,7 @@ async def corner_run(env, generator, keys, commands, gap=(40, 160)):
     env.all_ports(address_source(generator, addresses))
     await env.cycles(200)
     commits = await send_all(env, commands, gap=gap)
-    windows_covered(env, commits)
-    await env.cycles(LATENCY + 20)
+    await windows_covered(env, commits)
     return commits
 
 
@@ -716,7 +716,7 @@ async def review_v6_2(dut, dense=10):
     commands += [add(0, *subnet, 80 + index) for index, subnet in enumerate(subnets[3:])]
     commands += [add(0, *building, 57)] + [delete(0, *subnet) for subnet in subnets[::2]]
     commits = await send_all(env, commands, gap=(0, 1500))
-    windows_covered(env, commits)
+    await windows_covered(env, commits)
     await env.cycles(2000)
     await at_rest(env)
     await finish(env)
@@ -768,18 +768,18 @@ async def review_v6_4(dut):
         env.error(f"V6-4: the delete retired {cycles} cycles after its commit, bound {bound}")
     await at_rest(env)
 
-    # LF1 filled by the holds of long routes, then one deleted
-    longs = []
-    for length in (3, 4, 5, 3, 4, 5, 6, 7, 8, 9, 3, 4, 5):
-        key = (0, length, generator.getrandbits(128) & ~((1 << (128 - length)) - 1))
-        record = await env.send(add(*key, 900 + length), expect=DECIDED)
-        if record.status.code == CODE_OK:
-            longs.append(key)
-        elif longs:
-            break
-    removal = await env.send(delete(*longs[0]), expect=OK_ONLY)
+    # LF1 pledged to VRF 1's minimum but for the hold of one long add of VRF 0,
+    # so that a second long add is refused and the first is deleted
+    state = await env.know_pools()
+    await env.write(reg.vrf_min(1), 4 * (state.free[0] - 2))
+    first, second = net("8080::/9"), net("4100::/9")
+    await env.send(add(0, *first, 901), expect=OK_ONLY)
+    refused = await env.send(add(0, *second, 902), expect=DECIDED)
+    await env.cycles(generator.randrange(20, 200))
+    removal = await env.send(delete(0, *first), expect=OK_ONLY)
     cycles = await retire_time(env, removal, limit=MERGE_LIMIT)
-    env.figure("V6-4: delete of a long /%d with LF1 held full retired in %d cycles", longs[0][1], cycles)
+    env.figure("V6-4: long /9 delete with LF1 pledged retired in %d cycles, the second /9 answered %s", cycles, refused.status.name)
+    await env.write(reg.vrf_min(1), 0)
     await at_rest(env)
     await finish(env)
 
