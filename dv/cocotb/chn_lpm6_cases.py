@@ -386,7 +386,8 @@ async def default_route_under_load(dut, rounds=4):
     """Every port at full rate on an empty table, then the default route added, changed and deleted."""
     env = await start(dut, "corners")
     generator = random.Random(SEEDS["corners"] + 2)
-    env.all_ports(lambda: (generator.randrange(2), generator.getrandbits(128)))
+    # VRFs 2 and 3 are absent in the reduced build and must miss
+    env.all_ports(lambda: (generator.choice((0, 0, 1, 1, 2, 3)), generator.getrandbits(128)))
     await env.cycles(400)
     commits = []
     for index in range(rounds):
