@@ -426,7 +426,7 @@ async def small_table_full_rate(dut, cycles=3000):
     await finish(env, counters=True)
 
 
-async def churn(dut, commands=120, window=4, ready_rate=0.7):
+async def churn(dut, commands=300, window=4, ready_rate=0.7):
     env = await start(dut, "churn")
     generator = random.Random(SEEDS["churn_lookups"])
     routes, plans = small_table("churn", sizes=(10, 10))
@@ -585,6 +585,31 @@ async def delete_with_specifics(dut):
     order = [net(text) for text in ("2001:db8:1::/48", "2001:db8:1:100::/56", "2001:db8::/32", "::/0")]
     commands = [delete(0, *key) for key in order] + [add(0, *order[1], 70), add(0, *order[0], 71)]
     await corner_run(env, generator, list(routes), commands, gap=(0, 1200))
+    await at_rest(env)
+    await finish(env)
+
+
+async def long_entry_steps(dut):
+    """Entries of length 8 and 9 merged group by group at full lookup load while short entries commit."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 12)
+    longs = [net("2000::/8"), net("2080::/9")]
+    shorts = [net(text) for text in ("2001:db8::/32", "2001:db8:1::/48", "2081::/16", "20ff:1::/64", "2000::1/128")]
+    keys = [(0, *key) for key in longs + shorts]
+    addresses = probe_addresses(generator, keys) + [(0, generator.getrandbits(121) | 0x20 << 120) for _ in range(200)]
+    env.all_ports(address_source(generator, addresses))
+    await env.cycles(200)
+    commits = []
+    for index, key in enumerate(longs):
+        commits += await send_all(env, [add(0, *key, 10 + index)])
+        for offset, short in enumerate(shorts):
+            await env.cycles(generator.randrange(100, 400))
+            commits += await send_all(env, [add(0, *short, 20 + 5 * index + offset)])
+    commits += await send_all(env, [delete(0, *longs[0])], gap=(0, 200))
+    for short in shorts[::2]:
+        commits += await send_all(env, [delete(0, *short)], gap=(50, 300))
+    commits += await send_all(env, [delete(0, *longs[1])])
+    await windows_covered(env, commits)
     await at_rest(env)
     await finish(env)
 
@@ -935,6 +960,32 @@ async def lookup_share(dut, window=4000):
     peak = await env.read(reg.DELTA_PEAK) & 0x1FF
     if peak < max(occupancy, default=0):
         env.error(f"DELTA_PEAK reads {peak}, DELTA_OCC was seen at {max(occupancy)}")
+    await at_rest(env)
+    await finish(env)
+
+
+async def share_setting(dut, window=3000, share=4):
+    """A lower MERGE_SHARE lets the merge engine take more slots, and lookups still keep (N-1)/N."""
+    env = await start(dut, "targets")
+    generator = random.Random(SEEDS["targets"] + 4)
+    routes, plans = small_table("targets", sizes=(8, 8))
+    await load(env, routes)
+    await env.write(reg.MERGE_SHARE, share)
+    env.all_ports(plan_source(generator, plans))
+    picker = Churn("targets", plans, add=0.7, modify=0.1)
+    begin = env.cycle
+    while env.cycle - begin < window:
+        if len(env.outstanding) < 4:
+            kind, key, nh = picker.pick(set(env.table.active()))
+            await env.send(add(*key, nh) if kind == "set" else delete(*key), expect=DECIDED, wait=False)
+        await env.cycles(4)
+    end = env.cycle
+    await env.drain_commands()
+    await env.drain_lookups()
+    used = sum(shares(env, begin, end)) / (end - begin)
+    env.figure("lookup share at MERGE_SHARE %d with updates pending: %.4f of the slots", share, used)
+    if used < (share - 1) / share:
+        env.error(f"lookups kept {used:.4f} of the slots at MERGE_SHARE {share}, under {(share - 1) / share:.4f}")
     await at_rest(env)
     await finish(env)
 

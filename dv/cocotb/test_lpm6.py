@@ -83,6 +83,11 @@ async def test_delete_with_specifics(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_long_entry_steps(dut):
+    await cases.long_entry_steps(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def test_quota_while_other_updates(dut):
     await cases.quota_while_other_updates(dut)
 
@@ -125,6 +130,11 @@ async def test_reset_first_cycle(dut):
 @cocotb.test(timeout_time=1500, timeout_unit="us")
 async def test_lookup_share(dut):
     await cases.lookup_share(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_share_setting(dut):
+    await cases.share_setting(dut)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="us")

@@ -221,7 +221,11 @@ def near_misses(generator, vrf, prefix, length, skipped_from):
 # Churn
 # -----------------------------------------------------------------------------
 
-CHURN_LENGTHS = ((8, 64), (3, 56), (2, 48), (2, 127), (3, 128), (1, 36), (1, 96), (1, 0))
+# Churn weights by length; the short lengths cover the plan's aggregates
+CHURN_LENGTHS = (
+    (8, 64), (3, 56), (2, 48), (2, 127), (3, 128), (1, 36), (1, 96), (1, 0),
+    (1, 12), (1, 16), (1, 24), (1, 28),
+)
 
 
 class Churn:
