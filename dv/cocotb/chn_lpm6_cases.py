@@ -589,6 +589,81 @@ async def delete_with_specifics(dut):
     await finish(env)
 
 
+async def fallback_rewrite(dut, rounds=6):
+    """Deletes left pending while commands on covering prefixes commit and rewrite their fallbacks."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 13)
+    site, building, subnet, host = (net(text) for text in (
+        "2001:db8:1::/48", "2001:db8:1:100::/56", "2001:db8:1:100::/64", "2001:db8:1:100::5/128"))
+    wide = net("2001:db8::/32")
+    await load(env, {(0, *site): 48, (0, *subnet): 64, (0, *host): 128})
+    await env.wait_merged()
+    keys = [(0, *key) for key in (site, building, subnet, host, wide)]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)))
+    await env.write(reg.MERGE_SHARE, 31)
+    commits = []
+    for index in range(rounds):
+        sequence = [delete(0, *host), delete(0, *subnet), add(0, *building, 56 + index), modify(0, *wide, 32 + index)]
+        sequence += [delete(0, *building), delete(0, *site), add(0, *site, 48 + index), add(0, *subnet, 64 + index)]
+        sequence += [add(0, *host, 128 + index), delete(0, *wide)]
+        for command in sequence:
+            record = await env.send(command, expect=DECIDED)
+            if record.status.code == CODE_OK:
+                commits.append(record.status_cycle)
+        await env.cycles(generator.randrange(0, 400))
+    await env.write(reg.MERGE_SHARE, 8)
+    await windows_covered(env, commits)
+    await at_rest(env)
+    await finish(env)
+
+
+async def same_key_burst(dut, rounds=8):
+    """Add, modify and delete of one key back to back, each on the entry of the last or a new one."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 14)
+    keys = [(0, *net("2001:db8:1:100::/64")), (0, *net("2001:db8:1:100::1/128")), (1, 0, 0), (1, *net("2001:db8::/32"))]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)))
+    await env.cycles(200)
+    for index in range(rounds):
+        key = keys[index % len(keys)]
+        sequence = [add(*key, 10 + index), modify(*key, 20 + index), delete(*key), add(*key, 30 + index)]
+        sequence += [delete(*key)] if index % 2 else [modify(*key, 40 + index)]
+        for command in sequence:
+            await env.send(command, expect=DECIDED)
+        await env.cycles(generator.randrange(0, 1500))
+    await at_rest(env)
+    await finish(env)
+
+
+async def delta_full(dut, deletes=320):
+    """VRF 0 fills the delta buffer with deletes of absent hosts; VRF 1 still has its reserved entries."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 15)
+    base = net("2001:db8:dead::/48")[1]
+    env.all_ports(lambda: (generator.randrange(2), below(generator, base, 48, 128)))
+    await env.write(reg.MERGE_SHARE, 31)
+    peak = 0
+    records = []
+    for index in range(deletes):
+        while len(env.outstanding) >= 4:
+            await env.cycles(1)
+        records.append(await env.send(delete(0, 128, base | index << 16), expect=DECIDED, wait=False))
+        if index % 32 == 31:
+            peak = max(peak, await env.occupancy())
+    await env.drain_commands()
+    refused = sum(1 for record in records if record.status.code == CODE_FULL)
+    for index in range(4):
+        await env.send(add(1, 128, base | index, 70 + index), expect=OK_ONLY)
+    await env.send(add(0, 64, base | 1 << 64, 80), expect=DECIDED)
+    env.figure("delta full: DELTA_OCC reached %d, %d deletes refused full", peak, refused)
+    seen_peak = await env.read(reg.DELTA_PEAK) & 0x1FF
+    if seen_peak < peak or seen_peak > 256:
+        env.error(f"DELTA_PEAK reads {seen_peak}, DELTA_OCC was seen at {peak}")
+    await env.write(reg.MERGE_SHARE, 8)
+    await at_rest(env)
+    await finish(env)
+
+
 async def long_entry_steps(dut):
     """Entries of length 8 and 9 merged group by group at full lookup load while short entries commit."""
     env = await start(dut, "corners")

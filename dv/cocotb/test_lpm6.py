@@ -83,6 +83,21 @@ async def test_delete_with_specifics(dut):
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_fallback_rewrite(dut):
+    await cases.fallback_rewrite(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_same_key_burst(dut):
+    await cases.same_key_burst(dut)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="us")
+async def test_delta_full(dut):
+    await cases.delta_full(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
 async def test_long_entry_steps(dut):
     await cases.long_entry_steps(dut)
 

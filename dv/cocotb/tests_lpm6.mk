@@ -12,7 +12,8 @@ COCOTB_TESTS_lpm6 := test_init_registers test_command_errors test_status_backpre
                      test_default_route_under_load test_small_table test_churn test_default_and_host \
                      test_host_churn_under_route test_branch_insert_and_collapse test_long_skip \
                      test_near_miss_paths test_covering_route test_dense_rewrite_stage15 \
-                     test_delete_with_specifics test_long_entry_steps test_quota_while_other_updates test_review_v6_1 \
+                     test_delete_with_specifics test_fallback_rewrite test_same_key_burst test_delta_full \
+                     test_long_entry_steps test_quota_while_other_updates test_review_v6_1 \
                      test_review_v6_2 test_review_v6_3 test_review_v6_4 test_reset_mid_traffic \
                      test_reset_mid_merge test_reset_first_cycle test_lookup_share test_share_setting test_fairness \
                      test_update_latency test_sustained_updates
