@@ -24,11 +24,11 @@ class Entry:
 
 
 class DeltaTable:
-    """A trie, default routes and pending entries, updated by the rules of the specification.
+    """A trie, default routes and pending entries, kept as the block keeps them.
 
-    It is not used for expected results. Its checks show that the result rule
-    of pending entries, with fallbacks rewritten as later commands commit,
-    gives the longest match over the committed routes.
+    Expected results never come from here. Its checks show that the result
+    rule of pending entries, with fallbacks rewritten as later commands
+    commit, gives the longest match over the committed routes.
     """
 
     def __init__(self):

@@ -1,5 +1,5 @@
 # =============================================================================
-# pools.py : page pools, holds and the memory rules of an add
+# pools.py : page pools, holds and memory rules
 # =============================================================================
 
 from dataclasses import dataclass, field
