@@ -143,8 +143,9 @@ async def check_counters(env):
             env.error(f"{env.map.name(address)} reads {seen}, expected {expected}")
 
 
-def windows_covered(env, commits, half=20):
-    """Every port saw accepts on both sides of every commit cycle."""
+async def windows_covered(env, commits, half=20):
+    """Every port saw accepts on both sides of every commit cycle, once their results are in."""
+    await env.cycles(LATENCY + half + 10)
     for cycle in commits:
         for port, state in enumerate(env.port):
             first = bisect.bisect_left(state.accepts, cycle - half)
@@ -385,7 +386,8 @@ async def default_route_under_load(dut, rounds=4):
     """Every port at full rate on an empty table, then the default route added, changed and deleted."""
     env = await start(dut, "corners")
     generator = random.Random(SEEDS["corners"] + 2)
-    env.all_ports(lambda: (generator.randrange(2), generator.getrandbits(128)))
+    # VRFs 2 and 3 are absent in the reduced build and must miss
+    env.all_ports(lambda: (generator.choice((0, 0, 1, 1, 2, 3)), generator.getrandbits(128)))
     await env.cycles(400)
     commits = []
     for index in range(rounds):
@@ -400,7 +402,7 @@ async def default_route_under_load(dut, rounds=4):
         await env.cycles(env.rng.randint(150, 300))
         await env.write(reg.VRF_ENABLE, enable)
     await send_all(env, [add(1, 0, 0, 61)], expect=(CODE_OK,))
-    windows_covered(env, commits)
+    await windows_covered(env, commits)
     begin = env.cycle - 400
     accepted = sum(1 for state in env.port for accept in state.accepts if accept >= begin)
     env.figure("%d lookups accepted in the last 400 cycles on an empty table", accepted)
@@ -424,7 +426,7 @@ async def small_table_full_rate(dut, cycles=3000):
     await finish(env, counters=True)
 
 
-async def churn(dut, commands=120, window=4, ready_rate=0.7):
+async def churn(dut, commands=300, window=4, ready_rate=0.7):
     env = await start(dut, "churn")
     generator = random.Random(SEEDS["churn_lookups"])
     routes, plans = small_table("churn", sizes=(10, 10))
@@ -456,8 +458,7 @@ async def corner_run(env, generator, keys, commands, gap=(40, 160)):
     env.all_ports(address_source(generator, addresses))
     await env.cycles(200)
     commits = await send_all(env, commands, gap=gap)
-    windows_covered(env, commits)
-    await env.cycles(LATENCY + 20)
+    await windows_covered(env, commits)
     return commits
 
 
@@ -584,6 +585,106 @@ async def delete_with_specifics(dut):
     order = [net(text) for text in ("2001:db8:1::/48", "2001:db8:1:100::/56", "2001:db8::/32", "::/0")]
     commands = [delete(0, *key) for key in order] + [add(0, *order[1], 70), add(0, *order[0], 71)]
     await corner_run(env, generator, list(routes), commands, gap=(0, 1200))
+    await at_rest(env)
+    await finish(env)
+
+
+async def fallback_rewrite(dut, rounds=6):
+    """Deletes left pending while commands on covering prefixes commit and rewrite their fallbacks."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 13)
+    site, building, subnet, host = (net(text) for text in (
+        "2001:db8:1::/48", "2001:db8:1:100::/56", "2001:db8:1:100::/64", "2001:db8:1:100::5/128"))
+    wide = net("2001:db8::/32")
+    await load(env, {(0, *site): 48, (0, *subnet): 64, (0, *host): 128})
+    await env.wait_merged()
+    keys = [(0, *key) for key in (site, building, subnet, host, wide)]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)))
+    await env.write(reg.MERGE_SHARE, 31)
+    commits = []
+    for index in range(rounds):
+        sequence = [delete(0, *host), delete(0, *subnet), add(0, *building, 56 + index), modify(0, *wide, 32 + index)]
+        sequence += [delete(0, *building), delete(0, *site), add(0, *site, 48 + index), add(0, *subnet, 64 + index)]
+        sequence += [add(0, *host, 128 + index), delete(0, *wide)]
+        for command in sequence:
+            record = await env.send(command, expect=DECIDED)
+            if record.status.code == CODE_OK:
+                commits.append(record.status_cycle)
+        await env.cycles(generator.randrange(0, 400))
+    await env.write(reg.MERGE_SHARE, 8)
+    await windows_covered(env, commits)
+    await at_rest(env)
+    await finish(env)
+
+
+async def same_key_burst(dut, rounds=8):
+    """Add, modify and delete of one key back to back, each on the entry of the last or a new one."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 14)
+    keys = [(0, *net("2001:db8:1:100::/64")), (0, *net("2001:db8:1:100::1/128")), (1, 0, 0), (1, *net("2001:db8::/32"))]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)))
+    await env.cycles(200)
+    for index in range(rounds):
+        key = keys[index % len(keys)]
+        sequence = [add(*key, 10 + index), modify(*key, 20 + index), delete(*key), add(*key, 30 + index)]
+        sequence += [delete(*key)] if index % 2 else [modify(*key, 40 + index)]
+        for command in sequence:
+            await env.send(command, expect=DECIDED)
+        await env.cycles(generator.randrange(0, 1500))
+    await at_rest(env)
+    await finish(env)
+
+
+async def delta_full(dut, deletes=320):
+    """VRF 0 fills the delta buffer with deletes of absent hosts; VRF 1 still has its reserved entries."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 15)
+    base = net("2001:db8:dead::/48")[1]
+    env.all_ports(lambda: (generator.randrange(2), below(generator, base, 48, 128)))
+    await env.write(reg.MERGE_SHARE, 31)
+    peak = 0
+    records = []
+    for index in range(deletes):
+        while len(env.outstanding) >= 4:
+            await env.cycles(1)
+        records.append(await env.send(delete(0, 128, base | index << 16), expect=DECIDED, wait=False))
+        if index % 32 == 31:
+            peak = max(peak, await env.occupancy())
+    await env.drain_commands()
+    refused = sum(1 for record in records if record.status.code == CODE_FULL)
+    for index in range(4):
+        await env.send(add(1, 128, base | index, 70 + index), expect=OK_ONLY)
+    await env.send(add(0, 64, base | 1 << 64, 80), expect=DECIDED)
+    env.figure("delta full: DELTA_OCC reached %d, %d deletes refused full", peak, refused)
+    seen_peak = await env.read(reg.DELTA_PEAK) & 0x1FF
+    if seen_peak < peak or seen_peak > 256:
+        env.error(f"DELTA_PEAK reads {seen_peak}, DELTA_OCC was seen at {peak}")
+    await env.write(reg.MERGE_SHARE, 8)
+    await at_rest(env)
+    await finish(env)
+
+
+async def long_entry_steps(dut):
+    """Entries of length 8 and 9 merged group by group at full lookup load while short entries commit."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 12)
+    longs = [net("2000::/8"), net("2080::/9")]
+    shorts = [net(text) for text in ("2001:db8::/32", "2001:db8:1::/48", "2081::/16", "20ff:1::/64", "2000::1/128")]
+    keys = [(0, *key) for key in longs + shorts]
+    addresses = probe_addresses(generator, keys) + [(0, generator.getrandbits(121) | 0x20 << 120) for _ in range(200)]
+    env.all_ports(address_source(generator, addresses))
+    await env.cycles(200)
+    commits = []
+    for index, key in enumerate(longs):
+        commits += await send_all(env, [add(0, *key, 10 + index)])
+        for offset, short in enumerate(shorts):
+            await env.cycles(generator.randrange(100, 400))
+            commits += await send_all(env, [add(0, *short, 20 + 5 * index + offset)])
+    commits += await send_all(env, [delete(0, *longs[0])], gap=(0, 200))
+    for short in shorts[::2]:
+        commits += await send_all(env, [delete(0, *short)], gap=(50, 300))
+    commits += await send_all(env, [delete(0, *longs[1])])
+    await windows_covered(env, commits)
     await at_rest(env)
     await finish(env)
 
@@ -716,7 +817,7 @@ async def review_v6_2(dut, dense=10):
     commands += [add(0, *subnet, 80 + index) for index, subnet in enumerate(subnets[3:])]
     commands += [add(0, *building, 57)] + [delete(0, *subnet) for subnet in subnets[::2]]
     commits = await send_all(env, commands, gap=(0, 1500))
-    windows_covered(env, commits)
+    await windows_covered(env, commits)
     await env.cycles(2000)
     await at_rest(env)
     await finish(env)
@@ -768,18 +869,18 @@ async def review_v6_4(dut):
         env.error(f"V6-4: the delete retired {cycles} cycles after its commit, bound {bound}")
     await at_rest(env)
 
-    # LF1 filled by the holds of long routes, then one deleted
-    longs = []
-    for length in (3, 4, 5, 3, 4, 5, 6, 7, 8, 9, 3, 4, 5):
-        key = (0, length, generator.getrandbits(128) & ~((1 << (128 - length)) - 1))
-        record = await env.send(add(*key, 900 + length), expect=DECIDED)
-        if record.status.code == CODE_OK:
-            longs.append(key)
-        elif longs:
-            break
-    removal = await env.send(delete(*longs[0]), expect=OK_ONLY)
+    # LF1 pledged to VRF 1's minimum but for the hold of one long add of VRF 0,
+    # so that a second long add is refused and the first is deleted
+    state = await env.know_pools()
+    await env.write(reg.vrf_min(1), 4 * (state.free[0] - 2))
+    first, second = net("8080::/9"), net("4100::/9")
+    await env.send(add(0, *first, 901), expect=OK_ONLY)
+    refused = await env.send(add(0, *second, 902), expect=DECIDED)
+    await env.cycles(generator.randrange(20, 200))
+    removal = await env.send(delete(0, *first), expect=OK_ONLY)
     cycles = await retire_time(env, removal, limit=MERGE_LIMIT)
-    env.figure("V6-4: delete of a long /%d with LF1 held full retired in %d cycles", longs[0][1], cycles)
+    env.figure("V6-4: long /9 delete with LF1 pledged retired in %d cycles, the second /9 answered %s", cycles, refused.status.name)
+    await env.write(reg.vrf_min(1), 0)
     await at_rest(env)
     await finish(env)
 
@@ -934,6 +1035,32 @@ async def lookup_share(dut, window=4000):
     peak = await env.read(reg.DELTA_PEAK) & 0x1FF
     if peak < max(occupancy, default=0):
         env.error(f"DELTA_PEAK reads {peak}, DELTA_OCC was seen at {max(occupancy)}")
+    await at_rest(env)
+    await finish(env)
+
+
+async def share_setting(dut, window=3000, share=4):
+    """A lower MERGE_SHARE lets the merge engine take more slots, and lookups still keep (N-1)/N."""
+    env = await start(dut, "targets")
+    generator = random.Random(SEEDS["targets"] + 4)
+    routes, plans = small_table("targets", sizes=(8, 8))
+    await load(env, routes)
+    await env.write(reg.MERGE_SHARE, share)
+    env.all_ports(plan_source(generator, plans))
+    picker = Churn("targets", plans, add=0.7, modify=0.1)
+    begin = env.cycle
+    while env.cycle - begin < window:
+        if len(env.outstanding) < 4:
+            kind, key, nh = picker.pick(set(env.table.active()))
+            await env.send(add(*key, nh) if kind == "set" else delete(*key), expect=DECIDED, wait=False)
+        await env.cycles(4)
+    end = env.cycle
+    await env.drain_commands()
+    await env.drain_lookups()
+    used = sum(shares(env, begin, end)) / (end - begin)
+    env.figure("lookup share at MERGE_SHARE %d with updates pending: %.4f of the slots", share, used)
+    if used < (share - 1) / share:
+        env.error(f"lookups kept {used:.4f} of the slots at MERGE_SHARE {share}, under {(share - 1) / share:.4f}")
     await at_rest(env)
     await finish(env)
 
