@@ -122,24 +122,30 @@ module chn_lpm6_fe_chk
     $error("merge token granted without a request");
   end
 
-  // The merge engine waits at most one share period for its slot
+  // The merge engine waits at most one share period for its slot. A share
+  // written during the wait can shorten the period but not the count already
+  // made, so the bound is the largest share seen since the wait began.
   int unsigned want_wait;
+  int unsigned share_bound;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      want_wait <= 0;
+      want_wait   <= 0;
+      share_bound <= 0;
     end else if (!run_q || !merge_fe_want || fe_merge_grant) begin
-      want_wait <= 0;
+      want_wait   <= 0;
+      share_bound <= int'(cfg_merge_share);
     end else begin
-      want_wait <= want_wait + 1;
+      want_wait   <= want_wait + 1;
+      share_bound <= (int'(cfg_merge_share) > share_bound) ? int'(cfg_merge_share) : share_bound;
     end
   end
 
   a_merge_progress :
-  assert property (want_wait <= int'(cfg_merge_share) + 1)
+  assert property (want_wait <= share_bound + 1)
   else begin
     chn_lpm6_lookup_chk_pkg::failures++;
-    $error("merge engine waited %0d cycles for a token slot", want_wait);
+    $error("merge engine waited %0d cycles for a token slot, over %0d", want_wait, share_bound + 1);
   end
 
 endmodule
