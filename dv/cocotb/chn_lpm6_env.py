@@ -173,6 +173,8 @@ class Lpm6Env(Env):
             if not self.in_reset:
                 self._enter_reset()
             self._check_quiet("while rst_n is low")
+            if read_bit(dut.apb_pready):
+                self.error("apb_pready is high while rst_n is low")
             return
         if self.in_reset:
             self.in_reset = False
