@@ -95,7 +95,7 @@ async def load(env, routes, expect=OK_ONLY, window=4):
     """
     last = {}
     pending = list(routes.items())
-    for attempt in range(4):
+    for _ in range(4):
         records = []
         for (vrf, length, prefix), nh in pending:
             while len(env.outstanding) >= window:
