@@ -1106,9 +1106,8 @@ async def fairness(dut, window=3000):
     for port in range(env.ports):
         await env.write(reg.port_weight(port), 1)
 
-    # Port 0 at triple its share. The others ask for more than their quarter
-    # and reach their credit limit, so a fair arbiter leaves them a quarter.
-    offered = [3.0 / env.ports if port == 0 else 1.2 / env.ports for port in range(env.ports)]
+    # Port 0 at triple its share; the others ask a little over their quarter
+    offered = [3.0 / env.ports if port == 0 else 1.1 / env.ports for port in range(env.ports)]
     for port in range(env.ports):
         env.traffic(port, source, valid_rate=offered[port])
     await env.cycles(200)
