@@ -21,6 +21,7 @@ from chn_lpm6_model import (
     pool_name,
 )
 from chn_lpm6_model import registers as reg
+from chn_lpm6_model.pools import ownable_pages
 from chn_routes6 import SEEDS, Churn, below, near_misses, route_addresses, small_table
 
 OK_ONLY      = (CODE_OK,)
@@ -872,7 +873,7 @@ async def review_v6_4(dut):
     # LF1 pledged to VRF 1's minimum but for the hold of one long add of VRF 0,
     # so that a second long add is refused and the first is deleted
     state = await env.know_pools()
-    await env.write(reg.vrf_min(1), 4 * (state.free[0] - 2))
+    await env.write(reg.vrf_min(1), -(-(state.free[0] - 2) * 256 // ownable_pages(0, state.pages[0])))
     first, second = net("8080::/9"), net("4100::/9")
     await env.send(add(0, *first, 901), expect=OK_ONLY)
     refused = await env.send(add(0, *second, 902), expect=DECIDED)
@@ -1086,9 +1087,8 @@ async def fairness(dut, window=3000):
             env.error(f"saturated: port {port} waited {wait} cycles at the arbiter")
     await env.drain_lookups()
 
-    # A port's credits carry at most 32 lookups a result latency, about 0.28 of
-    # the slots, so the weights keep every share below that
-    weights = [2, 3, 3, 3]
+    # Weights 1 to 4
+    weights = [1, 2, 3, 4]
     for port, weight in enumerate(weights):
         await env.write(reg.port_weight(port), weight)
     env.all_ports(source)

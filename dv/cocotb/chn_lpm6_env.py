@@ -38,7 +38,7 @@ PORTS         = 4
 LATENCY       = 110
 LATENCY_LIMIT = 112
 ISSUE_DELAY   = 2
-CREDITS       = 32
+CREDITS       = 128
 READY_AFTER   = 2
 RESET_DELAY   = 2
 LOOKUP_WATCH  = 4000
@@ -406,7 +406,19 @@ class Lpm6Env(Env):
     def _check_timing(self, port, state, lookup, accept):
         if accept < lookup.transfer + ISSUE_DELAY:
             self.error(f"port {port}: result {self.cycle - lookup.transfer} cycles after the transfer")
-        super()._check_timing(port, state, lookup, accept)
+        if accept <= state.last_accept:
+            self.error(f"port {port}: two results within one slot")
+        returned = state.return_index
+        while returned < len(state.returns) and state.returns[returned] <= accept:
+            returned += 1
+        state.return_index = returned
+        if state.results > CREDITS + returned:
+            self.error(f"port {port}: accepted without a credit ({state.results} taken, {returned} returned)")
+        head = max(lookup.transfer + ISSUE_DELAY, state.last_accept + 1)
+        state.latencies.append(self.cycle - lookup.transfer)
+        state.waits.append(accept - head)
+        state.accepts.append(accept)
+        state.last_accept = accept
 
     # -------------------------------------------------------------------------
     # Command and status monitors

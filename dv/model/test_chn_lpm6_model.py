@@ -186,7 +186,8 @@ def test_pool_sizes():
     assert pool_pages(0, 0) == 1024 and pool_pages(chunk_pool(7), 0) == 2048
     assert pool_pages(0, 4) == 64 and pool_pages(chunk_pool(2), 4) == 16 and pool_pages(leaf_pool(7), 4) == 16
     assert max_pages(256, 16) == 16 and max_pages(300, 16) == 16 and max_pages(17, 16) == 1
-    assert min_pages(1, 16) == 1 and min_pages(0, 16) == 0 and min_pages(16, 16) == 1
+    assert min_pages(1, 16) == 0 and min_pages(0, 16) == 0 and min_pages(16, 16) == 1
+    assert min_pages(256, 16, pool=1) == 15 and min_pages(256, 64, pool=0) == 62 and min_pages(300, 64, pool=0) == 62
 
 
 def test_quota_rule():
@@ -194,6 +195,9 @@ def test_quota_rule():
     state.vrf_max[0] = 16
     stage7 = leaf_pool(7)
     assert state.decide(0, 64) == CODE_OK
+    state.grant(0, 64)
+    assert state.decide(0, 64) == CODE_FULL
+    state.held[0] = [0] * NUM_POOLS
     state.owned[0][stage7] = 1
     state.free[stage7] -= 1
     assert state.decide(0, 64) == CODE_QUOTA
@@ -208,10 +212,10 @@ def test_full_rule_and_minimum():
     state.vrf_min[1] = 256
     assert state.decide(0, 128) == CODE_FULL
     state.vrf_min[1] = 128
-    for _ in range(7):
+    for _ in range(8):
         assert state.decide(0, 128) == CODE_OK
         state.grant(0, 128)
-    assert state.held[0][stage15] == 7
+    assert state.held[0][stage15] == 8
     assert state.decide(0, 128) == CODE_FULL
     assert state.decide(1, 128) == CODE_OK
 
@@ -232,6 +236,8 @@ def test_bounds():
     assert bounds.legal(0, 64) == {CODE_OK}
     for _ in range(14):
         bounds.grant(0, 64)
+    assert CODE_FULL not in bounds.legal(1, 64)
+    bounds.grant(0, 64)
     assert CODE_FULL in bounds.legal(1, 64)
     state.vrf_max[1] = 0
     assert bounds.legal(1, 64) == {CODE_QUOTA}
@@ -245,7 +251,7 @@ def test_status_rules():
     assert rules.legal(add, 0x3, queued_ahead=4) == {CODE_OK, CODE_FULL}
     assert rules.legal(add, 0x1, beats=2) == {CODE_OK}
     assert rules.legal(route(OP_ADD, "2001:db8:1::/48", vrf=1), 0x1) == {CODE_MALFORMED}
-    for index in range(246):
+    for index in range(245):
         rules.commit(index, Command(OP_DELETE, 0, 128, index))
     assert rules.legal(add, 0x3) == {CODE_OK}
     rules.commit(300, Command(OP_DELETE, 0, 128, 1000))

@@ -75,6 +75,11 @@ def root_pages(pool):
     return ROOT_PAGES if pool == POOL_LF1 else 0
 
 
+def ownable_pages(pool, pages):
+    """Pages that VRFs can own: all but the merge reserve and the shared empty page."""
+    return pages - RESERVE - root_pages(pool)
+
+
 def stage_of_len(length):
     return 1 if length <= 16 else (length - 1) >> 3
 
@@ -97,8 +102,9 @@ def max_pages(fraction, pages):
     return (min(fraction, FRACTION) * pages) >> 8
 
 
-def min_pages(fraction, pages):
-    return (min(fraction, FRACTION) * pages + FRACTION - 1) >> 8
+def min_pages(fraction, pages, pool=None):
+    ownable = pages if pool is None else ownable_pages(pool, pages)
+    return (min(fraction, FRACTION) * ownable) >> 8
 
 
 # -----------------------------------------------------------------------------
@@ -144,7 +150,7 @@ class PoolState:
         return max_pages(self.vrf_max[vrf], self.pages[pool])
 
     def unmet(self, vrf, pool):
-        return max(0, min_pages(self.vrf_min[vrf], self.pages[pool]) - self.owned[vrf][pool])
+        return max(0, min_pages(self.vrf_min[vrf], self.pages[pool], pool) - self.owned[vrf][pool])
 
     def pledged(self, pool, vrf=None, extra=0):
         """Pages the full rule keeps back, with extra held pages for vrf."""
@@ -155,6 +161,16 @@ class PoolState:
         return total
 
     def quota_pools(self, vrf, length):
+        """Pools where the VRF's own pages leave no room."""
+        hold = hold_pages(length)
+        return [
+            pool
+            for pool in range(NUM_POOLS)
+            if hold[pool] and self.owned[vrf][pool] + hold[pool] > self.maximum(vrf, pool)
+        ]
+
+    def held_over_pools(self, vrf, length):
+        """Pools where the VRF's pending holds take it over its maximum, answered full."""
         hold = hold_pages(length)
         return [
             pool
@@ -174,7 +190,7 @@ class PoolState:
         """Status of an add or modify that takes a new hold, by the memory rules alone."""
         if self.quota_pools(vrf, length):
             return CODE_QUOTA
-        if self.full_pools(vrf, length):
+        if self.held_over_pools(vrf, length) or self.full_pools(vrf, length):
             return CODE_FULL
         return CODE_OK
 
@@ -209,9 +225,9 @@ class PoolBounds:
     """Memory answers that stay legal after a known state while entries merge.
 
     A merge takes fresh pages only from its entry's hold, so owned plus held
-    pages of a VRF never exceed the known state plus the holds granted since.
-    The full margin falls only by the holds granted since and by one reserve
-    page lent to a merge step.
+    pages of a VRF never exceed the known state plus the holds granted since,
+    and the full margin falls only by the holds granted since. A lent reserve
+    page counts as free in the memory check.
     """
 
     def __init__(self, state):
@@ -245,9 +261,10 @@ class PoolBounds:
             most = state.owned[vrf][pool] + state.held[vrf][pool] + self.granted[vrf][pool]
             if most + hold[pool] > maximum:
                 quota_possible = True
+                full_possible = True
             if hold[pool] > maximum:
                 quota_certain = True
-            if state.margin(pool) - self.granted_total[pool] - RESERVE < hold[pool]:
+            if state.margin(pool) - self.granted_total[pool] < hold[pool]:
                 full_possible = True
         if quota_certain:
             return {CODE_QUOTA}

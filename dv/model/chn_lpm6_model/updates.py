@@ -38,15 +38,17 @@ class DeltaBounds:
             used[key[0]] += 1
         return used, keys
 
-    def fewest_available(self, vrf):
-        used, _ = self.most_used()
-        shared_taken = sum(max(0, count - RESERVED) for count in used)
-        return max(0, RESERVED - used[vrf]) + max(0, self.shared - shared_taken)
-
     def full_possible(self, command):
-        # A key with a pending entry may still need a new one, since that entry can retire first
-        need = 1 if command.is_delete else 2
-        return self.fewest_available(command.vrf) < need
+        """An entry may be refused: adds keep a VRF's eighth reserved entry and the last shared one for deletes.
+
+        A key with a pending entry may still need a new one, since that entry
+        can be taken into merge first.
+        """
+        used, _ = self.most_used()
+        shared_free = self.shared - sum(max(0, count - (RESERVED - 1)) for count in used)
+        if command.is_delete:
+            return used[command.vrf] >= RESERVED and shared_free < 1
+        return used[command.vrf] >= RESERVED - 1 and shared_free < 2
 
 
 class StatusRules:
