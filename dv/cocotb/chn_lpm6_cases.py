@@ -34,8 +34,8 @@ MERGE_LIMIT  = 200000
 
 # Terms of the specification's retire bound at MERGE_SHARE 8
 STEP_CYCLES   = 1300
-MERGE_CYCLES  = 4600
-RETURN_CYCLES = 3400
+MERGE_CYCLES  = 3550
+RETURN_CYCLES = 1330
 
 
 def net(text):
@@ -757,7 +757,7 @@ async def flood_hosts(env, vrf, base, limit):
 
 
 def update_bound(entries, borrows=0):
-    """Retire bound of a short entry with entries taken up to and including its own."""
+    """Retire bound of a short entry with entries merged up to and including its own, and a step ahead."""
     return STEP_CYCLES + entries * MERGE_CYCLES + borrows * RETURN_CYCLES
 
 
