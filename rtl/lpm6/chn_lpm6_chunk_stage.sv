@@ -175,6 +175,7 @@ module chn_lpm6_chunk_stage
       .WIDTH(NODE_WORD_W)
   ) u_chunk_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (chunk_req_en),
       .req_write(chunk_req_write),
       .req_addr (chunk_req_addr),
@@ -187,6 +188,7 @@ module chn_lpm6_chunk_stage
       .WIDTH(COVER_W)
   ) u_cover_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (cover_req_en),
       .req_write(cover_req_write),
       .req_addr (cover_req_addr),
@@ -344,6 +346,7 @@ module chn_lpm6_chunk_stage
       .WIDTH(LEAF_WORD_W)
   ) u_leaf_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (leaf_req_en),
       .req_write(leaf_req_write),
       .req_addr (leaf_req_addr),

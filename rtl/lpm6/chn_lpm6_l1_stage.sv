@@ -142,6 +142,7 @@ module chn_lpm6_l1_stage
       .WIDTH(NODE_WORD_W)
   ) u_g1_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (g1_req_en),
       .req_write(g1_req_write),
       .req_addr (g1_req_addr),
@@ -239,6 +240,7 @@ module chn_lpm6_l1_stage
       .WIDTH(LEAF_WORD_W)
   ) u_lf1_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .req_en   (lf1_req_en),
       .req_write(lf1_req_write),
       .req_addr (lf1_req_addr),
