@@ -1,0 +1,389 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lpm6_report.py : IPv6 capacity run check and pool fill
+# =============================================================================
+
+import argparse
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from lpm6_gen import Reference  # noqa: E402
+
+NUM_POOLS = 29
+NUM_VRF = 16
+NUM_PORTS = 4
+STATUS_NAMES = ("ok", "quota", "full", "malformed")
+LISTED = 20
+
+# A pool must keep this share of its pages free after the load
+FREE_SHARE = 0.25
+
+
+def pool_name(pool):
+    if pool == 0:
+        return "LF1"
+    stage = (pool + 3) // 2
+    return f"C{stage}" if pool % 2 else f"LF{stage}"
+
+
+def decode(line):
+    word = int(line, 16)
+    return {
+        "vrf": word >> 4 & 0xF,
+        "len": word >> 8 & 0xFF,
+        "seq": word >> 16 & 0xFFFF,
+        "nh": word >> 32 & 0x3FFF,
+        "prefix": word >> 128,
+    }
+
+
+class Results:
+    def __init__(self, path):
+        self.problems = []
+        self.start = None
+        self.cycles = {}
+        self.statuses = None
+        self.retries = None
+        self.retried = Counter()
+        self.refused = {}
+        self.pools = {}
+        self.owned = {}
+        self.vrf_routes = {}
+        self.counters = {}
+        self.lookups = {}
+        self.lookup_ports = {}
+        self.delta_after_drain = None
+        self.watchdog = None
+        self.stopped = None
+        self.ended = False
+        if not path.is_file():
+            self.problems.append(f"no results file {path}")
+            return
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            fields = line.split()
+            if not fields:
+                continue
+            try:
+                self.parse(fields[0], [int(value) if value.isdigit() else value for value in fields[1:]])
+            except (ValueError, IndexError, KeyError, TypeError):
+                self.problems.append(f"unparsed results line {number}: {line[:80]}")
+
+    def parse(self, kind, values):
+        if kind == "start":
+            self.start = tuple(values[:3])
+        elif kind == "cycles":
+            self.cycles[values[0]] = int(values[1])
+        elif kind == "statuses":
+            self.statuses = tuple(values[:4])
+        elif kind == "retries":
+            self.retries = int(values[0])
+        elif kind == "retried":
+            self.retried[int(values[0])] += 1
+        elif kind == "refused":
+            self.refused[int(values[0])] = int(values[3])
+        elif kind == "pool":
+            self.pools[int(values[0])] = (int(values[1]), int(values[2]))
+        elif kind == "owned":
+            self.owned[(int(values[0]), int(values[1]))] = (int(values[2]), int(values[3]))
+        elif kind == "vrf_routes":
+            self.vrf_routes[int(values[0])] = int(values[1])
+        elif kind == "counter":
+            self.counters[values[0]] = int(values[1])
+        elif kind == "lookup":
+            index, port, hit, nh, length = (int(value) for value in values[:5])
+            if index in self.lookups:
+                raise ValueError("lookup returned twice")
+            self.lookups[index] = (port, hit, nh, length)
+        elif kind == "lookup_port":
+            self.lookup_ports[int(values[0])] = tuple(int(value) for value in values[1:5])
+        elif kind == "delta_after_drain":
+            self.delta_after_drain = int(values[0])
+        elif kind == "watchdog":
+            self.watchdog = (int(values[0]), int(values[1]))
+        elif kind == "stopped":
+            self.stopped = int(values[0])
+        elif kind == "end":
+            self.ended = True
+        else:
+            raise ValueError(kind)
+
+
+# -----------------------------------------------------------------------------
+# Report text
+# -----------------------------------------------------------------------------
+
+
+def table_text(header, rows):
+    widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(str(cell).rjust(width) for cell, width in zip(header, widths)), rule]
+    lines += ["  ".join(str(cell).rjust(width) for cell, width in zip(row, widths)) for row in rows]
+    lines.append(rule)
+    return lines
+
+
+def section(lines, title):
+    lines += ["", title, "-" * len(title), ""]
+
+
+def expected_results(arguments, routes, refused):
+    """The generator's expectations, or the same reference over the committed routes."""
+    expected = {}
+    for line in arguments.expected.read_text().splitlines():
+        index, vrf, address, hit, nh, length = line.split()
+        expected[int(index)] = (int(vrf), int(address, 16), int(hit), int(nh), int(length))
+    if not refused:
+        return expected
+    committed = {
+        (route["vrf"], route["len"], route["prefix"]): route["nh"]
+        for index, route in enumerate(routes)
+        if index not in refused
+    }
+    reference = Reference(committed)
+    return {
+        index: (vrf, address) + reference.lookup(vrf, address) for index, (vrf, address, *_) in expected.items()
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description="IPv6 capacity run check and pool fill report")
+    parser.add_argument("--routes", required=True, type=Path)
+    parser.add_argument("--expected", required=True, type=Path)
+    parser.add_argument("--results", required=True, type=Path)
+    parser.add_argument("--log", required=True, type=Path)
+    parser.add_argument("--rc", required=True, type=Path)
+    parser.add_argument("--seconds", required=True, type=Path)
+    parser.add_argument("--mix", required=True, type=Path)
+    parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--checkers", type=int, choices=(0, 1), default=0)
+    parser.add_argument(
+        "--error-pattern",
+        required=True,
+        help="regular expression of a log line of a failed assertion or $error, with its place as group 1",
+    )
+    arguments = parser.parse_args()
+
+    failures = []
+    routes = [decode(line) for line in arguments.routes.read_text().split()]
+    results = Results(arguments.results)
+    failures += results.problems
+
+    # Simulator exit, log and results file
+    rc_text = arguments.rc.read_text().strip() if arguments.rc.is_file() else ""
+    rc = int(rc_text) if rc_text.isdigit() else None
+    seconds_text = arguments.seconds.read_text().strip() if arguments.seconds.is_file() else "?"
+    log = arguments.log.read_text(errors="replace") if arguments.log.is_file() else ""
+    summary = re.findall(r"^(\d+) passed, (\d+) failed$", log, re.MULTILINE)
+    errors = Counter(match.group(1).strip() for match in re.finditer(arguments.error_pattern, log, re.MULTILINE))
+    suppressed = re.findall(r"^capacity: (\d+) further error lines of (\S+)$", log, re.MULTILINE)
+    for count, place in suppressed:
+        errors[place] += int(count)
+
+    if rc is None:
+        failures.append("the simulator left no exit code")
+    elif rc == 124:
+        failures.append("the simulation timed out")
+    elif rc != 0:
+        failures.append(f"the simulator exited with code {rc}")
+    if not summary:
+        failures.append("the testbench printed no pass and fail line")
+    elif summary[-1][1] != "0":
+        failures.append(f"the testbench counted {summary[-1][1]} failures")
+    if results.watchdog:
+        failures.append(f"the watchdog stopped the run at cycle {results.watchdog[0]}")
+    if results.stopped:
+        failures.append(f"the run stopped at its error limit ({results.stopped})")
+    if results.start is None or not results.ended:
+        failures.append("the results file is incomplete")
+    if errors:
+        failures.append(f"{sum(errors.values())} error lines in the simulation log")
+
+    # Load
+    count, lookup_count, occupancy = results.start or (0, 0, 0)
+    if count != len(routes):
+        failures.append(f"the run loaded {count} of the {len(routes)} routes generated")
+    if results.statuses is None:
+        failures.append("the load did not finish")
+    statuses = results.statuses or (0, 0, 0, 0)
+    if results.refused:
+        failures.append(f"{len(results.refused)} of {count} commands refused after their retries")
+    if results.retries is None or results.retries != sum(results.retried.values()):
+        failures.append(f"the run counted {results.retries} retries and listed {sum(results.retried.values())}")
+    if results.delta_after_drain:
+        failures.append(f"the delta buffer held {results.delta_after_drain} entries after the drain")
+
+    lines = ["IPv6 capacity run report", "========================", ""]
+    lines.append(
+        f"The run loaded {count} prefixes of the enterprise IPv6 mix into the full lpm6 build "
+        f"(16 VRFs, full pools) through the command stream, with at most {occupancy} delta entries and "
+        "commands in flight. A command answered full while other holds were pending was sent again once "
+        "the delta buffer had drained to half that number. The pool registers were read after the delta "
+        f"buffer had drained. The simulation took {seconds_text} s."
+    )
+
+    section(lines, "1. Statuses")
+    final = Counter(results.refused.values())
+    final[0] = count - len(results.refused)
+    lines.append("The table counts every status the run received and the final answer of each command.")
+    lines.append("")
+    rows = [
+        (name, statuses[code], final[code] if results.statuses else "-")
+        for code, name in enumerate(STATUS_NAMES)
+    ]
+    lines += table_text(("Status", "Received", "Final"), rows)
+    lines.append("")
+    lines.append(
+        f"{results.retries} full answers were retried, for {len(results.retried)} distinct commands "
+        f"(at most {max(results.retried.values(), default=0)} retries of one command)."
+    )
+    for name in ("STS_OK", "STS_QUOTA", "STS_FULL", "STS_MALFORMED"):
+        code = STATUS_NAMES.index(name[4:].lower())
+        if results.counters.get(name) != statuses[code]:
+            failures.append(f"{name} reads {results.counters.get(name)}, {statuses[code]} such statuses were seen")
+    if results.refused:
+        lines.append("")
+        lines.append("The first commands refused after their retries are listed below.")
+        lines.append("")
+        rows = []
+        for index in sorted(results.refused)[:LISTED]:
+            route = routes[index]
+            rows.append(
+                (
+                    index,
+                    route["vrf"],
+                    f"{route['prefix']:032x}/{route['len']}",
+                    STATUS_NAMES[results.refused[index]],
+                )
+            )
+        lines += table_text(("Seq", "VRF", "Prefix", "Status"), rows)
+
+    # Pool fill
+    section(lines, "2. Pool fill")
+    lines.append(
+        "The table gives every pool's pages, the pages owned and held by all VRFs together, the free pages "
+        f"and the fill (owned over pages). A pool passes when at least {FREE_SHARE:.0%} of its pages are free."
+    )
+    lines.append("")
+    rows = []
+    short = []
+    for pool in range(NUM_POOLS):
+        if pool not in results.pools:
+            failures.append(f"pool {pool_name(pool)} was not read")
+            continue
+        pages, free = results.pools[pool]
+        owned = sum(results.owned.get((pool, vrf), (0, 0))[0] for vrf in range(NUM_VRF))
+        held = sum(results.owned.get((pool, vrf), (0, 0))[1] for vrf in range(NUM_VRF))
+        if any((pool, vrf) not in results.owned for vrf in range(NUM_VRF)):
+            failures.append(f"pool {pool_name(pool)} lacks the usage of some VRF")
+        fill = owned / pages if pages else 1.0
+        verdict = "ok" if free >= FREE_SHARE * pages else "short"
+        if verdict == "short":
+            short.append((pool_name(pool), pages, owned, free))
+        rows.append((pool_name(pool), pages, owned, held, free, f"{100 * fill:.1f} %", verdict))
+    lines += table_text(("Pool", "Pages", "Owned", "Held", "Free", "Fill", "Verdict"), rows)
+    if short:
+        failures.append(f"{len(short)} pools keep less than a quarter free: {', '.join(name for name, *_ in short)}")
+        lines.append("")
+        lines.append(
+            "These pools keep less than a quarter of their pages free and would need resizing: "
+            + ", ".join(f"{name} ({owned} of {pages} pages owned, {free} free)" for name, pages, owned, free in short)
+            + "."
+        )
+
+    lines.append("")
+    lines.append("The table gives the pages each VRF owns in every pool that it uses.")
+    lines.append("")
+    used = [pool for pool in range(NUM_POOLS) if any(results.owned.get((pool, vrf), (0, 0))[0] for vrf in range(NUM_VRF))]
+    rows = [
+        (vrf, results.vrf_routes.get(vrf, "-"))
+        + tuple(results.owned.get((pool, vrf), ("-",))[0] for pool in used)
+        for vrf in range(NUM_VRF)
+    ]
+    lines += table_text(("VRF", "Routes") + tuple(pool_name(pool) for pool in used), rows)
+    loaded_by_vrf = Counter(route["vrf"] for index, route in enumerate(routes) if index not in results.refused)
+    for vrf in range(NUM_VRF):
+        if results.vrf_routes.get(vrf) != loaded_by_vrf[vrf]:
+            failures.append(f"VRF_ROUTES[{vrf}] reads {results.vrf_routes.get(vrf)}, {loaded_by_vrf[vrf]} committed")
+    if results.counters.get("MERGES") != statuses[0]:
+        failures.append(f"MERGES reads {results.counters.get('MERGES')} after {statuses[0]} ok statuses")
+
+    # Lookups
+    section(lines, "3. Lookups")
+    expected = expected_results(arguments, routes, results.refused)
+    mismatches = []
+    for index in sorted(expected):
+        vrf, address, *want = expected[index]
+        seen = results.lookups.get(index)
+        if seen is None or tuple(seen[1:]) != tuple(want) and not (want[0] == 0 and seen[1] == 0):
+            mismatches.append((index, vrf, address, tuple(want), seen[1:] if seen else None))
+    if len(expected) != lookup_count:
+        failures.append(f"{len(expected)} expected results for {lookup_count} lookups")
+    if mismatches:
+        failures.append(f"{len(mismatches)} of {len(expected)} lookups differ from the reference")
+    hits = sum(1 for value in expected.values() if value[2])
+    lines.append(
+        f"{len(expected)} lookups were sent on the four ports at once after the load, every port holding its "
+        f"valid asserted. Each result was checked against the longest match over the committed routes, "
+        f"computed by the generator. {hits} lookups were expected to hit, and {len(mismatches)} results differed."
+    )
+    lines.append("")
+    lines.append("The table gives each port's lookups, the cycles from its first accept to its last and its stalls.")
+    lines.append("")
+    rows = []
+    for port in range(NUM_PORTS):
+        if port not in results.lookup_ports:
+            failures.append(f"port {port} reported no lookups")
+            continue
+        issued, returned, span, stalls = results.lookup_ports[port]
+        rows.append((port, issued, returned, span, stalls, f"{issued / span:.3f}" if span else "-"))
+        if stalls:
+            failures.append(f"port {port} stalled {stalls} cycles with its valid asserted")
+        if results.counters.get(f"LOOKUPS{port}") != issued:
+            failures.append(f"LOOKUPS[{port}] reads {results.counters.get(f'LOOKUPS{port}')}, {issued} accepted")
+    lines += table_text(("Port", "Accepted", "Returned", "Cycles", "Stalls", "Per cycle"), rows)
+    if mismatches:
+        lines.append("")
+        lines.append("The first differing lookups are listed below.")
+        lines.append("")
+        rows = [
+            (index, vrf, f"{address:032x}", "/".join(map(str, want)), "/".join(map(str, seen)) if seen else "none")
+            for index, vrf, address, want, seen in mismatches[:LISTED]
+        ]
+        lines += table_text(("Lookup", "VRF", "Address", "Expected hit/nh/len", "Seen hit/nh/len"), rows)
+
+    # Log errors
+    section(lines, "4. Errors in the log")
+    if not arguments.checkers:
+        lines.append("The bound checkers were not compiled into this run. The RAM model's read check was.")
+    if errors:
+        lines.append("The simulation log holds the error lines below, counted by place.")
+        lines.append("")
+        lines += table_text(("Count", "Place"), [(number, place) for place, number in errors.most_common()])
+    else:
+        lines.append("The simulation log holds no error line.")
+
+    # Verdict
+    section(lines, "5. Verdict")
+    if results.ended and statuses[0] == count and not results.refused and not short:
+        lines.append(f"All {count} prefixes fit the default pools with a quarter of every pool free.")
+    else:
+        lines.append(f"The run does not show that the {len(routes)} prefixes fit the default pools.")
+    if failures:
+        lines += ["", "The run failed these checks:", ""]
+        lines += [f"* {failure}" for failure in failures]
+    else:
+        lines += ["", "Every check passed."]
+    lines += ["", "Mix", "---", "", arguments.mix.read_text() if arguments.mix.is_file() else "no mix summary"]
+
+    arguments.out.write_text("\n".join(lines) + "\n")
+    print(f"capacity: report in {arguments.out}")
+    for failure in failures:
+        print(f"capacity: {failure}")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
