@@ -73,3 +73,55 @@ capacity: capacity-model
 	  --log $(CAPACITY_RUN)/sim.log --rc $(CAPACITY_RUN)/sim.rc --seconds $(CAPACITY_RUN)/seconds \
 	  --mix $(CAPACITY_RUN)/mix.txt --checkers $(CAPACITY_CHECKERS) --churn $(CAPACITY_CHURN) \
 	  --burst $(CAPACITY_BURST) --assertion-pattern '$(CAPACITY_ASSERTION)' --out $(CAPACITY_DIR)/report.txt
+
+# =============================================================================
+# Full-table capacity run of the lpm6 build
+# =============================================================================
+
+CAPACITY6_DIR       := $(BUILD)/capacity-lpm6
+CAPACITY6_MODEL     := $(CAPACITY6_DIR)/model
+CAPACITY6_RUN       := $(CAPACITY6_DIR)/run
+CAPACITY6_ROUTES    ?= 16384
+CAPACITY6_LOOKUPS   ?= 8192
+CAPACITY6_OCCUPANCY ?= 32
+CAPACITY6_TIMEOUT   ?= 1800
+CAPACITY6_CHECKERS  ?= 0
+
+CAPACITY6_FILES := $(if $(filter 1,$(CAPACITY6_CHECKERS)),dv/capacity/lpm6_tb_chk.f,dv/capacity/lpm6_tb.f)
+
+# An error line of the RAM model's read check or of a checker, with its place as group 1
+CAPACITY6_ERROR  := ^(?:ERROR: |\[\d+\] %Error: )(\S+:\d+: (?:Assertion failed in )?[^:\s]+)
+CAPACITY6_IGNORE := ^-Info: .*error\+limit
+
+# The error limit is raised so that the pool fill is still read after a failed check
+CAPACITY6_ARGS = +routes=$(CAPACITY6_RUN)/routes.hex +lookups=$(CAPACITY6_RUN)/lookups.hex \
+                 +results=$(CAPACITY6_RUN)/results.txt +count=$(CAPACITY6_ROUTES) \
+                 +lookup_count=$(CAPACITY6_LOOKUPS) +occupancy=$(CAPACITY6_OCCUPANCY) \
+                 +verilator+error+limit+100000000
+
+.PHONY: capacity-lpm6 capacity-lpm6-model
+
+capacity-lpm6-model:
+	@rm -rf $(CAPACITY6_MODEL)
+	@mkdir -p $(CAPACITY6_MODEL)
+	@echo "capacity-lpm6: compiling $(CAPACITY6_FILES)"
+	@$(SIMULATOR) verilate $(CAPACITY_FLAGS) -Mdir $(CAPACITY6_MODEL) -f $(CAPACITY6_FILES) \
+	  --build-jobs 3 > $(CAPACITY6_DIR)/compile.log 2>&1 \
+	  || { tail -30 $(CAPACITY6_DIR)/compile.log; echo "capacity-lpm6: the model does not compile"; exit 1; }
+
+capacity-lpm6: capacity-lpm6-model
+	@rm -rf $(CAPACITY6_RUN) $(CAPACITY6_DIR)/report.txt
+	@mkdir -p $(CAPACITY6_RUN)
+	$(PYTHON) dv/capacity/lpm6_gen.py --out $(CAPACITY6_RUN) --loaded $(CAPACITY6_ROUTES) --lookups $(CAPACITY6_LOOKUPS)
+	@echo "capacity-lpm6: $(CAPACITY6_ROUTES) prefixes, log in $(CAPACITY6_RUN)/sim.log"
+	@start=$$(date +%s); \
+	timeout $(CAPACITY6_TIMEOUT) $(CAPACITY6_MODEL)/Vtb $(CAPACITY6_ARGS) 2>&1 \
+	  | $(PYTHON) dv/capacity/lpm6_log.py --out $(CAPACITY6_RUN)/sim.log \
+	    --error-pattern '$(CAPACITY6_ERROR)' --ignore-pattern '$(CAPACITY6_IGNORE)'; \
+	echo $${PIPESTATUS[0]} > $(CAPACITY6_RUN)/sim.rc; \
+	echo $$(( $$(date +%s) - start )) > $(CAPACITY6_RUN)/seconds
+	$(PYTHON) dv/capacity/lpm6_report.py --routes $(CAPACITY6_RUN)/routes.hex \
+	  --expected $(CAPACITY6_RUN)/expected.txt --results $(CAPACITY6_RUN)/results.txt \
+	  --log $(CAPACITY6_RUN)/sim.log --rc $(CAPACITY6_RUN)/sim.rc --seconds $(CAPACITY6_RUN)/seconds \
+	  --mix $(CAPACITY6_RUN)/mix.txt --checkers $(CAPACITY6_CHECKERS) \
+	  --error-pattern '$(CAPACITY6_ERROR)' --out $(CAPACITY6_DIR)/report.txt
