@@ -10,7 +10,7 @@ from collections import Counter, defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "cases"))
-from chn_routes6 import ADDR_BITS, enterprise_mix, mask, route_addresses  # noqa: E402
+from chn_routes6 import ADDR_BITS, Churn, enterprise_mix, mask, route_addresses  # noqa: E402
 
 SEEDS = {
     "order": 0x6EED0811,
@@ -18,15 +18,51 @@ SEEDS = {
 }
 
 OPCODE_ADD = 1
+OPCODE_MODIFY = 2
+OPCODE_DELETE = 3
 
 # Shares of the lookup sample
 ROUTE_EDGE_SHARE = 0.5
 
 
-def add_command(seq, vrf, length, prefix, nh):
-    """Both beats of an add as one 256-bit word, beat 0 in the low half."""
-    beat0 = OPCODE_ADD | (vrf << 4) | (length << 8) | (seq << 16) | (nh << 32)
+def command(opcode, seq, vrf, length, prefix, nh=0, fallback=None):
+    """Both beats of a command as one 256-bit word, beat 0 in the low half."""
+    beat0 = opcode | (vrf << 4) | (length << 8) | (seq << 16) | (nh << 32)
+    if fallback is not None:
+        fallback_length, fallback_nh = fallback
+        beat0 |= (fallback_length << 48) | (1 << 56) | (fallback_nh << 58)
     return (prefix << 128) | beat0
+
+
+def add_command(seq, vrf, length, prefix, nh):
+    return command(OPCODE_ADD, seq, vrf, length, prefix, nh)
+
+
+def fallback_of(live, vrf, length, prefix):
+    """The longest live route of the VRF above the deleted one, as (len, nh)."""
+    for shorter in range(length - 1, -1, -1):
+        nh = live.get((vrf, shorter, prefix & mask(shorter)))
+        if nh is not None:
+            return shorter, nh
+    return None
+
+
+def churn_commands(loaded, plans, count):
+    """Adds, modifies and deletes over the loaded table, each delete with the fallback of its time."""
+    churn = Churn("churn", plans)
+    live = dict(loaded)
+    words = []
+    for seq in range(count):
+        operation, key, nh = churn.pick(live)
+        vrf, length, prefix = key
+        if operation == "set":
+            opcode = OPCODE_MODIFY if key in live else OPCODE_ADD
+            words.append(command(opcode, seq, vrf, length, prefix, nh))
+            live[key] = nh
+        else:
+            del live[key]
+            words.append(command(OPCODE_DELETE, seq, vrf, length, prefix, fallback=fallback_of(live, *key)))
+    return words
 
 
 class Reference:
@@ -67,6 +103,7 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--loaded", type=int, default=16384)
     parser.add_argument("--lookups", type=int, default=8192)
+    parser.add_argument("--churn", type=int, default=0, help="commands of churn after the load")
     args = parser.parse_args()
 
     routes, plans = enterprise_mix("capacity")
@@ -93,6 +130,10 @@ def main():
             lookups.write(f"{(vrf << ADDR_BITS) | address:033x}\n")
             hit, nh, length = reference.lookup(vrf, address)
             expected.write(f"{index} {vrf} {address:032x} {hit} {nh} {length}\n")
+
+    with open(args.out / "churn.hex", "w") as stream:
+        for word in churn_commands(loaded, plans, args.churn):
+            stream.write(f"{word:064x}\n")
 
     vrfs = Counter(vrf for vrf, _, _ in keys)
     lengths = Counter(length for _, length, _ in keys)

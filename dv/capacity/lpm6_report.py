@@ -21,6 +21,14 @@ LISTED = 20
 # A pool must keep this share of its pages free after the load
 FREE_SHARE = 0.25
 
+# Update figures: lengths 33 to 128 retire within UPDATE_LIMIT cycles, and
+# lookups keep LOOKUP_SHARE of the slots while merges are pending
+UPDATE_LIMIT = 16000
+UPDATE_LENGTHS = (33, 128)
+LOOKUP_SHARE = 7 / 8
+LENGTH_GROUPS = ((0, 0), (1, 32), (33, 64), (65, 127), (128, 128))
+OPCODES = {1: "add", 2: "modify", 3: "delete"}
+
 
 def pool_name(pool):
     if pool == 0:
@@ -59,6 +67,13 @@ class Results:
         self.watchdog = None
         self.stopped = None
         self.ended = False
+        self.churn_start = None
+        self.churn_skipped = False
+        self.churn_statuses = []
+        self.churn_retired = {}
+        self.churn_unretired = []
+        self.churn_ports = {}
+        self.churn_end = None
         if not path.is_file():
             self.problems.append(f"no results file {path}")
             return
@@ -107,6 +122,23 @@ class Results:
             self.stopped = int(values[0])
         elif kind == "end":
             self.ended = True
+        elif kind == "churn_start":
+            self.churn_start = tuple(int(value) for value in values[:2])
+        elif kind == "churn_skipped":
+            self.churn_skipped = True
+        elif kind == "churn_status":
+            self.churn_statuses.append(tuple(int(value) for value in values[:4]))
+        elif kind == "churn_retire":
+            command, length, took = (int(value) for value in values[:3])
+            if command in self.churn_retired:
+                raise ValueError("retired twice")
+            self.churn_retired[command] = (length, took)
+        elif kind == "churn_unretired":
+            self.churn_unretired.append((int(values[0]), int(values[1])))
+        elif kind == "churn_port":
+            self.churn_ports[int(values[0])] = tuple(int(value) for value in values[1:4])
+        elif kind == "churn_end":
+            self.churn_end = tuple(int(value) for value in values[:3])
         else:
             raise ValueError(kind)
 
@@ -148,6 +180,78 @@ def expected_results(arguments, routes, refused):
     }
 
 
+def churn_section(lines, results, arguments, failures):
+    """Refusals, retire times and lookup slots of the churn."""
+    if not arguments.churn:
+        lines.append("The run had no churn.")
+        return ""
+    if results.churn_skipped:
+        failures.append("the churn was skipped, because the delta buffer did not drain after the load")
+        lines.append("The churn was skipped, because the delta buffer did not drain after the load.")
+        return "skipped"
+    if results.churn_start is None or results.churn_end is None:
+        failures.append("the churn did not finish")
+        lines.append("The churn did not finish.")
+        return "not finished"
+
+    sent, refused, cycles = results.churn_end
+    statuses = results.churn_statuses
+    committed = [status for status in statuses if status[3] == 0]
+    if len(committed) != arguments.churn:
+        failures.append(f"{len(committed)} of {arguments.churn} churn commands committed")
+    if refused:
+        failures.append(f"{refused} churn commands refused")
+    if results.churn_unretired:
+        failures.append(f"{len(results.churn_unretired)} churn entries never retired")
+    lines.append(
+        f"After the load, {arguments.churn} commands of the IPv6 churn mix were sent one every "
+        f"{arguments.period} cycles while every lookup port held its valid asserted. A refused command was "
+        f"sent again in the next period. {sent} commands were sent in {cycles} cycles and {refused} were refused. "
+        "Retire times run from the status cycle to the cycle the delta buffer retired the entry."
+    )
+    lines.append("")
+    lines.append("The table gives the commands and retire times by prefix length.")
+    lines.append("")
+    kinds = Counter((status[1], status[2]) for status in committed)
+    rows = []
+    worst_target = None
+    for shortest, longest in LENGTH_GROUPS:
+        times = [took for length, took in results.churn_retired.values() if shortest <= length <= longest]
+        count = sum(number for (opcode, length), number in kinds.items() if shortest <= length <= longest)
+        name = f"/{shortest}" if shortest == longest else f"/{shortest} to /{longest}"
+        worst = max(times, default=None)
+        rows.append((name, count, len(times), worst if worst is not None else "-"))
+        if UPDATE_LENGTHS[0] <= shortest and longest <= UPDATE_LENGTHS[1] and worst is not None:
+            worst_target = max(worst_target or 0, worst)
+    lines += table_text(("Lengths", "Committed", "Retired", "Worst cycles"), rows)
+    if worst_target is not None and worst_target > UPDATE_LIMIT:
+        failures.append(f"a churn entry of /33 to /128 retired {worst_target} cycles after its commit")
+    by_opcode = Counter(OPCODES.get(status[1], status[1]) for status in committed)
+
+    accepted = sum(value[0] for value in results.churn_ports.values())
+    stalls = sum(value[2] for value in results.churn_ports.values())
+    if len(results.churn_ports) != NUM_PORTS:
+        failures.append("the churn lookups were not reported for every port")
+    for port, (port_accepted, returned, _) in sorted(results.churn_ports.items()):
+        if returned != port_accepted:
+            failures.append(f"port {port} returned {returned} of {port_accepted} churn lookups")
+    share = accepted / cycles if cycles else 0.0
+    if share < LOOKUP_SHARE:
+        failures.append(f"lookups took {share:.4f} of the slots during the churn")
+    lines.append("")
+    lines.append(
+        f"The ports transferred {accepted} lookups in the {cycles} cycles of the churn, {share:.4f} a cycle, with "
+        f"{stalls} stalled port cycles. The results were checked for order only, because the table changes "
+        "under them."
+    )
+    text = (
+        f"{len(committed)} commands ({', '.join(f'{number} {name}' for name, number in sorted(by_opcode.items()))}), "
+        f"{refused} refused, worst retirement {worst_target if worst_target is not None else '-'} cycles "
+        f"for /33 to /128, lookup share {share:.4f}"
+    )
+    return text
+
+
 def main():
     parser = argparse.ArgumentParser(description="IPv6 capacity run check and pool fill report")
     parser.add_argument("--routes", required=True, type=Path)
@@ -159,6 +263,8 @@ def main():
     parser.add_argument("--mix", required=True, type=Path)
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--checkers", type=int, choices=(0, 1), default=0)
+    parser.add_argument("--churn", type=int, default=0, help="churn commands the run was to send after the load")
+    parser.add_argument("--period", type=int, default=4000, help="cycles between churn commands")
     parser.add_argument(
         "--error-pattern",
         required=True,
@@ -178,7 +284,7 @@ def main():
     log = arguments.log.read_text(errors="replace") if arguments.log.is_file() else ""
     summary = re.findall(r"^(\d+) passed, (\d+) failed$", log, re.MULTILINE)
     errors = Counter(match.group(1).strip() for match in re.finditer(arguments.error_pattern, log, re.MULTILINE))
-    suppressed = re.findall(r"^capacity: (\d+) further error lines of (\S+)$", log, re.MULTILINE)
+    suppressed = re.findall(r"^capacity: (\d+) further error lines of (.+)$", log, re.MULTILINE)
     for count, place in suppressed:
         errors[place] += int(count)
 
@@ -219,9 +325,10 @@ def main():
     lines.append(
         f"The run loaded {count} prefixes of the enterprise IPv6 mix into the full lpm6 build "
         f"(16 VRFs, full pools) through the command stream, with at most {occupancy} delta entries and "
-        "commands in flight. A command answered full while other holds were pending was sent again once "
-        "the delta buffer had drained to half that number. The pool registers were read after the delta "
-        f"buffer had drained. The simulation took {seconds_text} s."
+        "commands in flight. A command answered full while other holds were pending was sent again 256 "
+        "cycles after the last full answer, and after eight tries alone into an empty delta buffer, where a "
+        "full answer is final. The pool registers were read after the delta buffer had drained. The "
+        f"simulation took {seconds_text} s."
     )
 
     section(lines, "1. Statuses")
@@ -330,20 +437,31 @@ def main():
         f"computed by the generator. {hits} lookups were expected to hit, and {len(mismatches)} results differed."
     )
     lines.append("")
-    lines.append("The table gives each port's lookups, the cycles from its first accept to its last and its stalls.")
+    lines.append(
+        "The table gives each port's lookups, the cycles from its first transfer to its last and the cycles in "
+        "which its valid was asserted and no request was taken. The four ports share one lookup slot a cycle, "
+        "and each port's first transfers fill its request queue."
+    )
     lines.append("")
     rows = []
+    accepted = 0
+    span = 0
     for port in range(NUM_PORTS):
         if port not in results.lookup_ports:
             failures.append(f"port {port} reported no lookups")
             continue
-        issued, returned, span, stalls = results.lookup_ports[port]
-        rows.append((port, issued, returned, span, stalls, f"{issued / span:.3f}" if span else "-"))
-        if stalls:
-            failures.append(f"port {port} stalled {stalls} cycles with its valid asserted")
+        issued, returned, port_span, stalls = results.lookup_ports[port]
+        accepted += issued
+        span = max(span, port_span)
+        rows.append((port, issued, returned, port_span, stalls))
+        if returned != issued:
+            failures.append(f"port {port} returned {returned} of {issued} lookups")
         if results.counters.get(f"LOOKUPS{port}") != issued:
             failures.append(f"LOOKUPS[{port}] reads {results.counters.get(f'LOOKUPS{port}')}, {issued} accepted")
-    lines += table_text(("Port", "Accepted", "Returned", "Cycles", "Stalls", "Per cycle"), rows)
+    lines += table_text(("Port", "Transferred", "Returned", "Cycles", "Stalls"), rows)
+    if span:
+        lines.append("")
+        lines.append(f"The ports together transferred {accepted / span:.3f} lookups a cycle ({accepted} in {span} cycles).")
     if mismatches:
         lines.append("")
         lines.append("The first differing lookups are listed below.")
@@ -354,8 +472,12 @@ def main():
         ]
         lines += table_text(("Lookup", "VRF", "Address", "Expected hit/nh/len", "Seen hit/nh/len"), rows)
 
+    # Churn
+    section(lines, "4. Sustained churn")
+    churn_line = churn_section(lines, results, arguments, failures)
+
     # Log errors
-    section(lines, "4. Errors in the log")
+    section(lines, "5. Errors in the log")
     if not arguments.checkers:
         lines.append("The bound checkers were not compiled into this run. The RAM model's read check was.")
     if errors:
@@ -366,11 +488,13 @@ def main():
         lines.append("The simulation log holds no error line.")
 
     # Verdict
-    section(lines, "5. Verdict")
+    section(lines, "6. Verdict")
     if results.ended and statuses[0] == count and not results.refused and not short:
         lines.append(f"All {count} prefixes fit the default pools with a quarter of every pool free.")
     else:
         lines.append(f"The run does not show that the {len(routes)} prefixes fit the default pools.")
+    if churn_line:
+        lines += ["", f"Sustained churn: {churn_line}"]
     if failures:
         lines += ["", "The run failed these checks:", ""]
         lines += [f"* {failure}" for failure in failures]
@@ -380,6 +504,8 @@ def main():
 
     arguments.out.write_text("\n".join(lines) + "\n")
     print(f"capacity: report in {arguments.out}")
+    if churn_line:
+        print(f"capacity: churn {churn_line}")
     for failure in failures:
         print(f"capacity: {failure}")
     sys.exit(1 if failures else 0)

@@ -8,6 +8,9 @@ module tb;
 
   localparam int unsigned MAX_ROUTES = 65536;
   localparam int unsigned MAX_LOOKUPS = 65536;
+  localparam int unsigned MAX_CHURN = 4096;
+  localparam int unsigned L6_LATENCY = 110;
+  localparam int unsigned CREDITS = 128;
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned NUM_VRF = 16;
   localparam int unsigned NUM_POOLS = 29;
@@ -79,7 +82,11 @@ module tb;
   logic                        apb_pready;
   logic                        apb_pslverr;
 
-  chn_lpm6_top u_dut (
+  // Credits are set above L + 1, so that a port whose results return its credits runs at full rate.
+  // The top's default of 32 would hold every port to about a quarter of the cycles.
+  chn_lpm6_top #(
+      .CREDITS(CREDITS)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .lookup_req_valid    (lookup_req_valid),
@@ -234,13 +241,13 @@ module tb;
     automatic int unsigned index;
     automatic logic [2:0] code;
 
-    if (cmd_tvalid && cmd_tready && cmd_tlast) begin
+    if (cmd_tvalid && cmd_tready && cmd_tlast && !churning) begin
       outstanding[route_vrf(command_index)]++;
       outstanding_total++;
       sent++;
     end
 
-    if (sts_tvalid) begin
+    if (sts_tvalid && !churning) begin
       index = sts_tdata[15:0];
       code  = sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
       if (!sts_tlast) fail($sformatf("status for seq %0d without sts_tlast", index));
@@ -370,7 +377,16 @@ module tb;
     for (int port = 0; port < NUM_PORTS; port++) begin
       lookup_credit_return[port] <= lookup_rsp_valid[port];
 
-      if (lookup_req_valid[port] && lookup_req_ready[port]) begin
+      if (churning) begin
+        if (lookup_req_valid[port] && lookup_req_ready[port]) churn_accepted[port]++;
+        else if (lookup_req_valid[port]) churn_stalls[port]++;
+        if (lookup_rsp_valid[port]) begin
+          if (lookup_rsp_tag[port] != 8'(churn_returned[port]))
+            fail($sformatf("port %0d churn result %0d carries tag %0d", port, churn_returned[port],
+                           lookup_rsp_tag[port]));
+          churn_returned[port]++;
+        end
+      end else if (lookup_req_valid[port] && lookup_req_ready[port]) begin
         if (lookups_issued[port] == 0) first_accept[port] = cycle;
         last_accept[port] = cycle;
         lookups_issued[port]++;
@@ -378,7 +394,7 @@ module tb;
         lookup_stalls[port]++;
       end
 
-      if (lookup_rsp_valid[port]) begin
+      if (lookup_rsp_valid[port] && !churning) begin
         index = lookup_index(port, lookups_returned[port]);
         if (lookups_returned[port] >= port_share(port))
           fail($sformatf("port %0d returned a result with no lookup outstanding", port));
@@ -404,6 +420,151 @@ module tb;
       @(negedge clk);
     end
     lookup_req_valid[port] <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sustained churn
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned  command;
+    logic [3:0]   vrf;
+    logic [7:0]   length;
+    logic [127:0] prefix;
+    longint       commit;
+  } pending_t;
+
+  logic     [255:0] churn          [MAX_CHURN];
+  string            churn_file;
+  int unsigned      churn_count = 0;
+  int unsigned      churn_period;
+  longint           churn_drain_cycles;
+  bit               churning = 1'b0;
+  bit               churn_lookups = 1'b0;
+  bit               churn_waiting = 1'b0;
+  logic     [  2:0] churn_code;
+  int unsigned      churn_sent = 0;
+  int unsigned      churn_refused = 0;
+  int unsigned      churn_returned [NUM_PORTS];
+  int unsigned      churn_accepted [NUM_PORTS];
+  longint           churn_stalls   [NUM_PORTS];
+  pending_t         churn_pending  [        $];
+
+  // The statuses of the churn come one at a time, so the seq needs no table
+  always @(posedge clk) begin
+    if (churning && sts_tvalid) begin
+      churn_code    <= sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
+      churn_waiting <= 1'b0;
+      last_progress <= cycle;
+    end
+  end
+
+  // Retirements are watched on the delta buffer itself, because the MERGES counter does not name
+  // the entry. A modify of a pending key shares its entry, so one retirement ends every pending
+  // command of that key.
+  always @(negedge clk) begin
+    automatic logic [3:0] vrf;
+    automatic logic [127:0] prefix;
+    automatic logic [7:0] length;
+    if (churning && u_dut.u_delta_buf.retire_q) begin
+      vrf    = u_dut.u_delta_buf.retire_key_q.vrf;
+      prefix = u_dut.u_delta_buf.retire_key_q.prefix;
+      length = u_dut.u_delta_buf.retire_key_q.len;
+      for (int position = churn_pending.size() - 1; position >= 0; position--) begin
+        if (churn_pending[position].vrf == vrf && churn_pending[position].prefix == prefix &&
+            churn_pending[position].length == length) begin
+          $fdisplay(results, "churn_retire %0d %0d %0d", churn_pending[position].command, length,
+                    cycle - 1 - churn_pending[position].commit);
+          churn_pending.delete(position);
+        end
+      end
+      last_progress <= cycle;
+    end
+  end
+
+  task automatic churn_lookups_on(input int port);
+    int unsigned order = 0;
+    @(negedge clk);
+    while (churn_lookups) begin
+      lookup_req_valid[port] <= 1'b1;
+      lookup_req_vrf[port]   <= lookups[order % lookup_count][131:128];
+      lookup_req_addr[port]  <= lookups[order % lookup_count][127:0];
+      lookup_req_tag[port]   <= 8'(order);
+      do @(posedge clk); while (!lookup_req_ready[port]);
+      @(negedge clk);
+      order++;
+    end
+    lookup_req_valid[port] <= 1'b0;
+  endtask
+
+  task automatic send_churn(input int unsigned index);
+    @(negedge clk);
+    churn_waiting = 1'b1;
+    cmd_tvalid <= 1'b1;
+    cmd_tdata  <= churn[index][127:0];
+    cmd_tlast  <= 1'b0;
+    do @(posedge clk); while (!cmd_tready);
+    @(negedge clk);
+    cmd_tdata <= churn[index][255:128];
+    cmd_tlast <= 1'b1;
+    do @(posedge clk); while (!cmd_tready);
+    @(negedge clk);
+    cmd_tvalid <= 1'b0;
+    cmd_tlast  <= 1'b0;
+    while (churn_waiting) @(negedge clk);
+    churn_sent++;
+    $fdisplay(results, "churn_status %0d %0d %0d %0d", index, churn[index][3:0], churn[index][15:8], churn_code);
+    if (churn_code == 3'd0) begin
+      churn_pending.push_back(pending_t'{index, churn[index][7:4], churn[index][15:8], churn[index][255:128], cycle});
+    end
+  endtask
+
+  // A refused command goes again in the next period in place of a new one, because the fallbacks
+  // of the later deletes count on it
+  task automatic run_churn();
+    longint slot_start;
+    longint begin_cycle;
+    longint drain_start;
+    int unsigned index = 0;
+
+    churning      = 1'b1;
+    churn_lookups = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      automatic int port_number = port;
+      fork
+        churn_lookups_on(port_number);
+      join_none
+    end
+
+    // Lookups reach every stage before the first command
+    repeat (2 * L6_LATENCY) @(negedge clk);
+    begin_cycle = cycle;
+    while (index < churn_count && churn_sent < 2 * churn_count) begin
+      slot_start = cycle;
+      send_churn(index);
+      if (churn_code == 3'd0) index++;
+      else churn_refused++;
+      if (churn_sent % 50 == 0) begin
+        $display("capacity: %0d churn commands sent at cycle %0d", churn_sent, cycle);
+        $fflush();
+      end
+      while (cycle - slot_start < churn_period) @(negedge clk);
+    end
+    $fdisplay(results, "cycles churn %0d", cycle - begin_cycle);
+
+    drain_start = cycle;
+    while (churn_pending.size() != 0 && cycle - drain_start < churn_drain_cycles) @(negedge clk);
+    churn_lookups = 1'b0;
+    wait fork;
+    repeat (2 * L6_LATENCY) @(negedge clk);
+    churning = 1'b0;
+
+    foreach (churn_pending[position])
+      $fdisplay(results, "churn_unretired %0d %0d", churn_pending[position].command, churn_pending[position].length);
+    for (int port = 0; port < NUM_PORTS; port++)
+      $fdisplay(results, "churn_port %0d %0d %0d %0d", port, churn_accepted[port], churn_returned[port],
+                churn_stalls[port]);
+    $fdisplay(results, "churn_end %0d %0d %0d", churn_sent, churn_refused, cycle - begin_cycle);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -461,7 +622,11 @@ module tb;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000_000;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 2_000_000;
     if (!$value$plusargs("errors=%d", error_limit)) error_limit = 20;
-    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS) $fatal(1, "capacity: counts above the arrays");
+    if ($value$plusargs("churn=%s", churn_file) && !$value$plusargs("churn_count=%d", churn_count)) churn_count = 300;
+    if (!$value$plusargs("period=%d", churn_period)) churn_period = 4000;
+    if (!$value$plusargs("churn_drain=%d", churn_drain_cycles)) churn_drain_cycles = 400_000;
+    if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count > MAX_CHURN)
+      $fatal(1, "capacity: counts above the arrays");
 
     foreach (routes[index]) routes[index] = 'x;
     foreach (lookups[index]) lookups[index] = 'x;
@@ -471,6 +636,12 @@ module tb;
     if ($isunknown(routes[index])) $fatal(1, "capacity: %s has fewer than %0d routes", routes_file, route_count);
     for (int index = 0; index < lookup_count; index++)
     if ($isunknown(lookups[index])) $fatal(1, "capacity: %s has fewer than %0d lookups", lookups_file, lookup_count);
+    if (churn_count != 0) begin
+      foreach (churn[index]) churn[index] = 'x;
+      $readmemh(churn_file, churn, 0, churn_count - 1);
+      for (int index = 0; index < churn_count; index++)
+      if ($isunknown(churn[index])) $fatal(1, "capacity: %s has fewer than %0d commands", churn_file, churn_count);
+    end
     results = $fopen(results_file, "w");
     if (results == 0) $fatal(1, "capacity: cannot write %s", results_file);
     $fdisplay(results, "start %0d %0d %0d", route_count, lookup_count, occupancy_limit);
@@ -545,6 +716,21 @@ module tb;
                 last_accept[port] - first_accept[port] + 1, lookup_stalls[port]);
       report_counter($sformatf("LOOKUPS%0d", port), REG_LOOKUPS + 16'(8 * port), value);
       report_counter($sformatf("HITS%0d", port), REG_HITS + 16'(8 * port), value);
+    end
+
+    // Sustained churn on the loaded table
+    if (churn_count != 0) begin
+      apb_read(REG_DELTA_OCC, value);
+      if (value[8:0] == 0) begin
+        $fdisplay(results, "churn_start %0d %0d", churn_count, churn_period);
+        $display("capacity: churn of %0d commands, one every %0d cycles, from cycle %0d", churn_count, churn_period,
+                 cycle);
+        last_progress = cycle;
+        run_churn();
+      end else begin
+        $display("capacity: churn skipped, because the delta buffer did not drain after the load");
+        $fdisplay(results, "churn_skipped");
+      end
     end
 
     $fdisplay(results, "cycles total %0d", cycle);
