@@ -84,8 +84,10 @@ CAPACITY6_RUN       := $(CAPACITY6_DIR)/run
 CAPACITY6_ROUTES    ?= 16384
 CAPACITY6_LOOKUPS   ?= 8192
 CAPACITY6_OCCUPANCY ?= 32
-CAPACITY6_TIMEOUT   ?= 1800
+CAPACITY6_TIMEOUT   ?= 2400
 CAPACITY6_CHECKERS  ?= 0
+CAPACITY6_CHURN     ?= 300
+CAPACITY6_PERIOD    ?= 4000
 
 CAPACITY6_FILES := $(if $(filter 1,$(CAPACITY6_CHECKERS)),dv/capacity/lpm6_tb_chk.f,dv/capacity/lpm6_tb.f)
 
@@ -97,7 +99,8 @@ CAPACITY6_IGNORE := ^-Info: .*error\+limit
 CAPACITY6_ARGS = +routes=$(CAPACITY6_RUN)/routes.hex +lookups=$(CAPACITY6_RUN)/lookups.hex \
                  +results=$(CAPACITY6_RUN)/results.txt +count=$(CAPACITY6_ROUTES) \
                  +lookup_count=$(CAPACITY6_LOOKUPS) +occupancy=$(CAPACITY6_OCCUPANCY) \
-                 +verilator+error+limit+100000000
+                 $(if $(filter-out 0,$(CAPACITY6_CHURN)),+churn=$(CAPACITY6_RUN)/churn.hex +churn_count=$(CAPACITY6_CHURN)) \
+                 +period=$(CAPACITY6_PERIOD) +verilator+error+limit+100000000
 
 .PHONY: capacity-lpm6 capacity-lpm6-model
 
@@ -112,7 +115,8 @@ capacity-lpm6-model:
 capacity-lpm6: capacity-lpm6-model
 	@rm -rf $(CAPACITY6_RUN) $(CAPACITY6_DIR)/report.txt
 	@mkdir -p $(CAPACITY6_RUN)
-	$(PYTHON) dv/capacity/lpm6_gen.py --out $(CAPACITY6_RUN) --loaded $(CAPACITY6_ROUTES) --lookups $(CAPACITY6_LOOKUPS)
+	$(PYTHON) dv/capacity/lpm6_gen.py --out $(CAPACITY6_RUN) --loaded $(CAPACITY6_ROUTES) --lookups $(CAPACITY6_LOOKUPS) \
+	  --churn $(CAPACITY6_CHURN)
 	@echo "capacity-lpm6: $(CAPACITY6_ROUTES) prefixes, log in $(CAPACITY6_RUN)/sim.log"
 	@start=$$(date +%s); \
 	timeout $(CAPACITY6_TIMEOUT) $(CAPACITY6_MODEL)/Vtb $(CAPACITY6_ARGS) 2>&1 \
@@ -123,5 +127,5 @@ capacity-lpm6: capacity-lpm6-model
 	$(PYTHON) dv/capacity/lpm6_report.py --routes $(CAPACITY6_RUN)/routes.hex \
 	  --expected $(CAPACITY6_RUN)/expected.txt --results $(CAPACITY6_RUN)/results.txt \
 	  --log $(CAPACITY6_RUN)/sim.log --rc $(CAPACITY6_RUN)/sim.rc --seconds $(CAPACITY6_RUN)/seconds \
-	  --mix $(CAPACITY6_RUN)/mix.txt --checkers $(CAPACITY6_CHECKERS) \
-	  --error-pattern '$(CAPACITY6_ERROR)' --out $(CAPACITY6_DIR)/report.txt
+	  --mix $(CAPACITY6_RUN)/mix.txt --checkers $(CAPACITY6_CHECKERS) --churn $(CAPACITY6_CHURN) \
+	  --period $(CAPACITY6_PERIOD) --error-pattern '$(CAPACITY6_ERROR)' --out $(CAPACITY6_DIR)/report.txt
