@@ -86,7 +86,7 @@ class Reference:
 def lookup_sample(routes, plans, count):
     generator = random.Random(SEEDS["lookups"])
     keys = sorted(routes)
-    edges = route_addresses(generator, generator.sample(keys, count // 4), per_route=2)
+    edges = route_addresses(generator, generator.sample(keys, min(count // 4, len(keys))), per_route=2)
     generator.shuffle(edges)
     sample = edges[: int(count * ROUTE_EDGE_SHARE)]
     vrfs = sorted(plans)

@@ -11,6 +11,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from lpm6_gen import Reference  # noqa: E402
+from report import section, table_text  # noqa: E402
 
 NUM_POOLS = 29
 NUM_VRF = 16
@@ -144,21 +145,8 @@ class Results:
 
 
 # -----------------------------------------------------------------------------
-# Report text
+# Checks and report text
 # -----------------------------------------------------------------------------
-
-
-def table_text(header, rows):
-    widths = [max(len(str(cell)) for cell in column) for column in zip(header, *rows)]
-    rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(str(cell).rjust(width) for cell, width in zip(header, widths)), rule]
-    lines += ["  ".join(str(cell).rjust(width) for cell, width in zip(row, widths)) for row in rows]
-    lines.append(rule)
-    return lines
-
-
-def section(lines, title):
-    lines += ["", title, "-" * len(title), ""]
 
 
 def expected_results(arguments, routes, refused):

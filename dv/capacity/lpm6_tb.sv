@@ -284,6 +284,21 @@ module tb;
     end
   end
 
+  // Two beats, the prefix last
+  task automatic send_frame(input logic [255:0] word);
+    cmd_tvalid <= 1'b1;
+    cmd_tdata  <= word[127:0];
+    cmd_tlast  <= 1'b0;
+    do @(posedge clk); while (!cmd_tready);
+    @(negedge clk);
+    cmd_tdata <= word[255:128];
+    cmd_tlast <= 1'b1;
+    do @(posedge clk); while (!cmd_tready);
+    @(negedge clk);
+    cmd_tvalid <= 1'b0;
+    cmd_tlast  <= 1'b0;
+  endtask
+
   task automatic send_one(input int unsigned index);
     @(negedge clk);
     if (!may_send(index)) begin
@@ -293,19 +308,8 @@ module tb;
     tries[index]++;
     sent_alone[index] = quiet() && tries[index] > 1;
 
-    // Two beats, the prefix last
     command_index = index;
-    cmd_tvalid <= 1'b1;
-    cmd_tdata  <= routes[index][127:0];
-    cmd_tlast  <= 1'b0;
-    do @(posedge clk); while (!cmd_tready);
-    @(negedge clk);
-    cmd_tdata <= routes[index][255:128];
-    cmd_tlast <= 1'b1;
-    do @(posedge clk); while (!cmd_tready);
-    @(negedge clk);
-    cmd_tvalid <= 1'b0;
-    cmd_tlast  <= 1'b0;
+    send_frame(routes[index]);
   endtask
 
   // After a full answer nothing is sent for a while, because the holds free up no faster than the
@@ -500,17 +504,7 @@ module tb;
   task automatic send_churn(input int unsigned index);
     @(negedge clk);
     churn_waiting = 1'b1;
-    cmd_tvalid <= 1'b1;
-    cmd_tdata  <= churn[index][127:0];
-    cmd_tlast  <= 1'b0;
-    do @(posedge clk); while (!cmd_tready);
-    @(negedge clk);
-    cmd_tdata <= churn[index][255:128];
-    cmd_tlast <= 1'b1;
-    do @(posedge clk); while (!cmd_tready);
-    @(negedge clk);
-    cmd_tvalid <= 1'b0;
-    cmd_tlast  <= 1'b0;
+    send_frame(churn[index]);
     while (churn_waiting) @(negedge clk);
     churn_sent++;
     $fdisplay(results, "churn_status %0d %0d %0d %0d", index, churn[index][3:0], churn[index][15:8], churn_code);
