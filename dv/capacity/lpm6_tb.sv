@@ -82,8 +82,8 @@ module tb;
   logic                        apb_pready;
   logic                        apb_pslverr;
 
-  // Credits are set above L + 1, so that a port whose results return its credits runs at full rate.
-  // The top's default of 32 would hold every port to about a quarter of the cycles.
+  // Credits are set above L + 1, so that a port whose results return its credits is never held
+  // back. The top's default of 32 would hold a port on its own to 32 lookups in 112 cycles.
   chn_lpm6_top #(
       .CREDITS(CREDITS)
   ) u_dut (
