@@ -67,18 +67,18 @@ module tb;
 
   logic                        cmd_tvalid = 1'b0;
   logic                        cmd_tready;
-  logic [               127:0] cmd_tdata = '0;
+  logic [        127:0]        cmd_tdata = '0;
   logic                        cmd_tlast = 1'b0;
   logic                        sts_tvalid;
-  logic [                31:0] sts_tdata;
+  logic [         31:0]        sts_tdata;
   logic                        sts_tlast;
 
   logic                        apb_psel = 1'b0;
   logic                        apb_penable = 1'b0;
   logic                        apb_pwrite = 1'b0;
-  logic [                15:0] apb_paddr = '0;
-  logic [                31:0] apb_pwdata = '0;
-  logic [                31:0] apb_prdata;
+  logic [         15:0]        apb_paddr = '0;
+  logic [         31:0]        apb_pwdata = '0;
+  logic [         31:0]        apb_prdata;
   logic                        apb_pready;
   logic                        apb_pslverr;
 
@@ -124,21 +124,21 @@ module tb;
   // Run settings
   // ---------------------------------------------------------------------------
 
-  logic [255:0] routes          [ MAX_ROUTES];
-  logic [131:0] lookups         [MAX_LOOKUPS];
-  string        routes_file;
-  string        lookups_file;
-  string        results_file;
-  int unsigned  route_count;
-  int unsigned  lookup_count;
-  int unsigned  occupancy_limit;
-  longint       watchdog_cycles;
-  longint       stall_cycles;
-  int unsigned  error_limit;
-  int           results;
+  logic        [255:0] routes          [ MAX_ROUTES];
+  logic        [131:0] lookups         [MAX_LOOKUPS];
+  string               routes_file;
+  string               lookups_file;
+  string               results_file;
+  int unsigned         route_count;
+  int unsigned         lookup_count;
+  int unsigned         occupancy_limit;
+  longint              watchdog_cycles;
+  longint              stall_cycles;
+  int unsigned         error_limit;
+  int                  results;
 
-  int           passed = 0;
-  int           failed = 0;
+  int                  passed = 0;
+  int                  failed = 0;
 
   // Failures are displayed rather than raised, because the compiled model stops at its first
   // $error and the pool fill would then go unreported.
@@ -216,14 +216,14 @@ module tb;
   int unsigned command_index = 0;
   int unsigned answered = 0;
   int unsigned outstanding_total = 0;
-  int unsigned outstanding       [NUM_VRF];
-  int unsigned status_count      [      4];
+  int unsigned outstanding           [   NUM_VRF];
+  int unsigned status_count          [         4];
   int unsigned delta_occupancy = 0;
   int unsigned full_retries = 0;
   longint      hold_off_until = 0;
-  int unsigned retry_queue       [      $];
-  int unsigned tries             [MAX_ROUTES];
-  bit          sent_alone        [MAX_ROUTES];
+  int unsigned retry_queue           [         $];
+  int unsigned tries                 [MAX_ROUTES];
+  bit          sent_alone            [MAX_ROUTES];
   bit          loading = 1'b0;
   longint      load_start;
   longint      load_end;
@@ -267,11 +267,19 @@ module tb;
         full_retries++;
       end else begin
         if (code != 3'd0) begin
-          $fdisplay(results, "refused %0d %0d %0d %0d %0d", index, route_vrf(index), routes[index][15:8], code,
-                    cycle);
+          $fdisplay(results, "refused %0d %0d %0d %0d %0d", index, route_vrf(index), routes[index][15:8], code, cycle);
           if (status_count[1] + status_count[2] + status_count[3] <= LISTED_REFUSALS)
-            $display("capacity: seq %0d (VRF %0d, %032h/%0d) refused with code %0d at cycle %0d", index,
-                     route_vrf(index), routes[index][255:128], routes[index][15:8], code, cycle);
+            $display(
+                "capacity: seq %0d (VRF %0d, %032h/%0d) refused with code %0d at cycle %0d",
+                index,
+                route_vrf(
+                    index
+                ),
+                routes[index][255:128],
+                routes[index][15:8],
+                code,
+                cycle
+            );
         end
         answered++;
         if (answered % PROGRESS_STEP == 0) begin
@@ -320,8 +328,7 @@ module tb;
   endfunction
 
   function automatic bit retry_due();
-    return retry_queue.size() != 0 && cycle >= hold_off_until &&
-        (tries[retry_queue[0]] < ALONE_AFTER || quiet());
+    return retry_queue.size() != 0 && cycle >= hold_off_until && (tries[retry_queue[0]] < ALONE_AFTER || quiet());
   endfunction
 
   task automatic send_retries();
@@ -386,8 +393,8 @@ module tb;
         else if (lookup_req_valid[port]) churn_stalls[port]++;
         if (lookup_rsp_valid[port]) begin
           if (lookup_rsp_tag[port] != 8'(churn_returned[port]))
-            fail($sformatf("port %0d churn result %0d carries tag %0d", port, churn_returned[port],
-                           lookup_rsp_tag[port]));
+            fail($sformatf("port %0d churn result %0d carries tag %0d", port, churn_returned[port], lookup_rsp_tag[port]
+                 ));
           churn_returned[port]++;
         end
       end else if (lookup_req_valid[port] && lookup_req_ready[port]) begin
@@ -438,21 +445,21 @@ module tb;
     longint       commit;
   } pending_t;
 
-  logic     [255:0] churn          [MAX_CHURN];
-  string            churn_file;
-  int unsigned      churn_count = 0;
-  int unsigned      churn_period;
-  longint           churn_drain_cycles;
-  bit               churning = 1'b0;
-  bit               churn_lookups = 1'b0;
-  bit               churn_waiting = 1'b0;
-  logic     [  2:0] churn_code;
-  int unsigned      churn_sent = 0;
-  int unsigned      churn_refused = 0;
-  int unsigned      churn_returned [NUM_PORTS];
-  int unsigned      churn_accepted [NUM_PORTS];
-  longint           churn_stalls   [NUM_PORTS];
-  pending_t         churn_pending  [        $];
+  logic        [255:0] churn                [MAX_CHURN];
+  string               churn_file;
+  int unsigned         churn_count = 0;
+  int unsigned         churn_period;
+  longint              churn_drain_cycles;
+  bit                  churning = 1'b0;
+  bit                  churn_lookups = 1'b0;
+  bit                  churn_waiting = 1'b0;
+  logic        [  2:0] churn_code;
+  int unsigned         churn_sent = 0;
+  int unsigned         churn_refused = 0;
+  int unsigned         churn_returned       [NUM_PORTS];
+  int unsigned         churn_accepted       [NUM_PORTS];
+  longint              churn_stalls         [NUM_PORTS];
+  pending_t            churn_pending        [        $];
 
   // The statuses of the churn come one at a time, so the seq needs no table
   always @(posedge clk) begin
@@ -467,9 +474,9 @@ module tb;
   // the entry. A modify of a pending key shares its entry, so one retirement ends every pending
   // command of that key.
   always @(negedge clk) begin
-    automatic logic [3:0] vrf;
+    automatic logic [  3:0] vrf;
     automatic logic [127:0] prefix;
-    automatic logic [7:0] length;
+    automatic logic [  7:0] length;
     if (churning && u_dut.u_delta_buf.retire_q) begin
       vrf    = u_dut.u_delta_buf.retire_key_q.vrf;
       prefix = u_dut.u_delta_buf.retire_key_q.prefix;
@@ -491,8 +498,8 @@ module tb;
     @(negedge clk);
     while (churn_lookups) begin
       lookup_req_valid[port] <= 1'b1;
-      lookup_req_vrf[port]   <= lookups[order % lookup_count][131:128];
-      lookup_req_addr[port]  <= lookups[order % lookup_count][127:0];
+      lookup_req_vrf[port]   <= lookups[order%lookup_count][131:128];
+      lookup_req_addr[port]  <= lookups[order%lookup_count][127:0];
       lookup_req_tag[port]   <= 8'(order);
       do @(posedge clk); while (!lookup_req_ready[port]);
       @(negedge clk);
@@ -556,8 +563,9 @@ module tb;
     foreach (churn_pending[position])
       $fdisplay(results, "churn_unretired %0d %0d", churn_pending[position].command, churn_pending[position].length);
     for (int port = 0; port < NUM_PORTS; port++)
-      $fdisplay(results, "churn_port %0d %0d %0d %0d", port, churn_accepted[port], churn_returned[port],
-                churn_stalls[port]);
+      $fdisplay(
+          results, "churn_port %0d %0d %0d %0d", port, churn_accepted[port], churn_returned[port], churn_stalls[port]
+      );
     $fdisplay(results, "churn_end %0d %0d %0d", churn_sent, churn_refused, cycle - begin_cycle);
   endtask
 
