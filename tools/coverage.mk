@@ -14,7 +14,11 @@ COVERAGE_TIMEOUT    ?= 3600
 # The alloc and merge benches stay on the simulator. Verilator's front end
 # took 4 to 13 minutes on the alloc bench and did not finish the merge bench
 # in 27, and the suite already reaches every point that the alloc bench does.
-COVERAGE_UNITS := $(filter-out alloc merge,$(UNIT_BENCHES))
+COVERAGE_UNITS := $(filter-out alloc merge $(COVERAGE_LEFT_OUT_UNITS),$(UNIT_BENCHES))
+
+# Builds whose runs are left out here, each named with its reason where its
+# test list sets COVERAGE_LEFT_OUT
+COVERAGE_BUILDS := $(filter-out $(COVERAGE_LEFT_OUT),$(COCOTB_BUILDS))
 
 # A failed assertion or $error would end the run at its first failure and
 # leave the rest of the stimulus uncounted. Pass and fail are judged by the
@@ -34,7 +38,7 @@ COVERAGE_UNIT_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
 # COVERAGE_SKIP_<build>, set with the test lists, names long runs left out here
-COVERAGE_COCOTB_RUNS := $(foreach build,$(COCOTB_BUILDS),$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
+COVERAGE_COCOTB_RUNS := $(foreach build,$(COVERAGE_BUILDS),$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
                           $(call cocotb_order,$(build))),cocotb/$(build)/$(test)))
 COVERAGE_UNIT_RUNS   := $(COVERAGE_UNITS:%=unit/%)
 COVERAGE_RUNS        := $(COVERAGE_COCOTB_RUNS) $(COVERAGE_UNIT_RUNS)
@@ -83,7 +87,7 @@ $(COVERAGE_DIR)/cocotb/$(1)/%/coverage.dat: $(COVERAGE_DIR)/cocotb/$(1)/model/Vt
 	@test -f $$@ || { echo "coverage: $(1) $$* wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }
 endef
 
-$(foreach build,$(COCOTB_BUILDS),$(eval $(call coverage_cocotb,$(build))))
+$(foreach build,$(COVERAGE_BUILDS),$(eval $(call coverage_cocotb,$(build))))
 
 # -----------------------------------------------------------------------------
 # Unit benches
@@ -118,7 +122,7 @@ $(foreach unit,$(COVERAGE_UNITS),$(eval $(call coverage_unit,$(unit))))
 # Merge and report
 # -----------------------------------------------------------------------------
 
-coverage-models: $(foreach build,$(COCOTB_BUILDS),$(COVERAGE_DIR)/cocotb/$(build)/model/Vtop) \
+coverage-models: $(foreach build,$(COVERAGE_BUILDS),$(COVERAGE_DIR)/cocotb/$(build)/model/Vtop) \
                  $(foreach unit,$(COVERAGE_UNITS),$(COVERAGE_DIR)/unit/$(unit)/model/Vtb)
 
 coverage-runs: $(COVERAGE_ORDER:%=$(COVERAGE_DIR)/%/coverage.dat)
