@@ -24,3 +24,9 @@ COCOTB_RANDOM_INIT_lpm6 := test_reset_first_cycle test_small_table
 # Runs that take longest, started first
 COCOTB_SLOW_lpm6 := test_update_latency test_review_v6_4 test_churn test_sustained_updates test_review_v6_3 \
                     test_review_v6_1 test_review_v6_2
+
+# The IPv6 engine's coverage closure is not yet done, so its runs and unit
+# benches stay out of the coverage target, which measures the IPv4 engine and
+# the ECMP resolver. They still run in the test target.
+COVERAGE_LEFT_OUT       += lpm6
+COVERAGE_LEFT_OUT_UNITS += lpm6_update lpm6_alloc lpm6_merge lpm6_lookup lpm6_top

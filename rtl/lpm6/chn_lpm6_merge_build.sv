@@ -91,13 +91,14 @@ module chn_lpm6_merge_build
     stream_lane_c     <= stream_lane_b;
   end
 
-  // Loads and stream reads never overlap
+  // Loads and stream reads never overlap. The stream of an empty node skips
+  // the buffer, because it loaded no segment and its old leaves read as empty.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_req_en_q    <= 1'b0;
       old_req_write_q <= 1'b0;
     end else begin
-      old_req_en_q    <= seq_build_load_valid || seq_build_start || stream_more;
+      old_req_en_q    <= seq_build_load_valid || ((seq_build_start || stream_more) && !seq_build_cfg.empty_node);
       old_req_write_q <= seq_build_load_valid;
     end
   end

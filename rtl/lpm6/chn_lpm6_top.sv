@@ -10,12 +10,11 @@ module chn_lpm6_top
   import chn_pkg::CMD_DATA_W;
   import chn_pkg::STS_DATA_W;
   import chn_pkg::DELTA_IDX_W;
-  import chn_pkg::DEFAULT_CREDITS;
   import chn_pkg::status_e;
   import chn_lpm6_pkg::*;
 #(
     parameter int unsigned NUM_VRF    = 16,
-    parameter int unsigned CREDITS    = DEFAULT_CREDITS,
+    parameter int unsigned CREDITS    = 128,
     parameter int unsigned POOL_SHIFT = 0
 ) (
     input logic clk,
