@@ -10,7 +10,7 @@ from dataclasses import dataclass
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from chn_env import Env, Lookup, PackedPorts, PortState, TestFailure, read_bit, read_word
+from chn_env import Env, Lookup, PackedPorts, Pins, PortState, TestFailure, read_bit, read_word
 from chn_lpm6_model import (
     CODE_MALFORMED,
     CODE_NAMES,
@@ -121,6 +121,8 @@ class Lpm6Env(Env):
         self.init_limit = INIT_LIMITS["full" if self.pool_shift == 0 else "reduced"]
         self._reset_model()
 
+        self.pins = Pins(dut)
+        self.edge = RisingEdge(dut.clk)
         self.req_valid = PackedPorts(dut.lookup_req_valid, PORTS, 1)
         self.req_vrf = PackedPorts(dut.lookup_req_vrf, PORTS, 4)
         self.req_addr = PackedPorts(dut.lookup_req_addr, PORTS, 128)
