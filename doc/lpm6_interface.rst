@@ -528,11 +528,16 @@ numbers and sizes are listed below.
      - 16
      - 1,024
      - 64
-   * - C\ :sub:`k`, k = 2 to 4 and 8 to 14
+   * - C\ :sub:`k`, k = 2 to 4 and 9 to 14
      - 2k − 3
      - 4
      - 256
      - 16
+   * - C\ :sub:`8`
+     - 13
+     - 4
+     - 512
+     - 32
    * - C\ :sub:`5`, C\ :sub:`6`, C\ :sub:`15`
      - 2k − 3
      - 4
@@ -541,12 +546,17 @@ numbers and sizes are listed below.
    * - C\ :sub:`7`
      - 11
      - 4
-     - 2,048
-     - 128
-   * - LF\ :sub:`k`, k = 2 to 4 and 8 to 14
+     - 4,096
+     - 256
+   * - LF\ :sub:`k`, k = 2 to 4 and 9 to 14
      - 2k − 2
      - 64
      - 32
+     - 16
+   * - LF\ :sub:`8`
+     - 14
+     - 64
+     - 64
      - 16
    * - LF\ :sub:`5`, LF\ :sub:`6`, LF\ :sub:`15`
      - 2k − 2

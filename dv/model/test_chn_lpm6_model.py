@@ -183,7 +183,7 @@ def test_hold_pages():
 
 
 def test_pool_sizes():
-    assert pool_pages(0, 0) == 1024 and pool_pages(chunk_pool(7), 0) == 2048
+    assert pool_pages(0, 0) == 1024 and pool_pages(chunk_pool(7), 0) == 4096 and pool_pages(chunk_pool(8), 0) == 512
     assert pool_pages(0, 4) == 64 and pool_pages(chunk_pool(2), 4) == 16 and pool_pages(leaf_pool(7), 4) == 16
     assert max_pages(256, 16) == 16 and max_pages(300, 16) == 16 and max_pages(17, 16) == 1
     assert min_pages(1, 16) == 0 and min_pages(0, 16) == 0 and min_pages(16, 16) == 1

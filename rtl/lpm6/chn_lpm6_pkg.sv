@@ -122,13 +122,15 @@ package chn_lpm6_pkg;
     if (pool % 2 == 1) begin
       case (stage)
         5, 6, 15: return 4096;
-        7:        return 8192;
+        7:        return 16384;
+        8:        return 2048;
         default:  return 1024;
       endcase
     end
     case (stage)
       5, 6, 15: return 8192;
       7:        return 16384;
+      8:        return 4096;
       default:  return 2048;
     endcase
   endfunction

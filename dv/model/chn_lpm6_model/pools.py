@@ -58,8 +58,8 @@ def full_words(pool):
         return 16384
     stage = pool_stage(pool)
     if is_chunk_pool(pool):
-        return {5: 4096, 6: 4096, 7: 8192, 15: 4096}.get(stage, 1024)
-    return {5: 8192, 6: 8192, 7: 16384, 15: 8192}.get(stage, 2048)
+        return {5: 4096, 6: 4096, 7: 16384, 8: 2048, 15: 4096}.get(stage, 1024)
+    return {5: 8192, 6: 8192, 7: 16384, 8: 4096, 15: 8192}.get(stage, 2048)
 
 
 def pool_words(pool, shift):
