@@ -225,8 +225,9 @@ mutants-proofs:
 # Synthesis
 # -----------------------------------------------------------------------------
 
-# Both LPM builds and the ECMP resolver, at full size, each with its own SDC
-SYNTH_BLOCKS    := $(BUILDS) ecmp
+# Both LPM builds, the ECMP resolver and the IPv6 engine, at full size. The
+# IPv6 engine takes the LPM constraints, whose port groups it shares.
+SYNTH_BLOCKS    := $(BUILDS) ecmp lpm6
 SYNTH_SUMMARIES := $(SYNTH_BLOCKS:%=$(BUILD)/synth/%/summary.txt)
 
 synth: $(SYNTH_SUMMARIES)
