@@ -8,8 +8,8 @@ Chinle-LPM IPv6 Engine Design Review Record
 The engine's plan was reviewed before design work by a reviewer who had only
 the requirements and the plans. Each finding was shown with a concrete failing
 case, in which S is 2001:db8:1::/48 in one VRF. The table below lists every
-finding with its severity, the fix taken in the plan, and the test that will
-fail on the original fault.
+finding with its severity, the fix taken in the plan, and the test that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ fail on the original fault.
      - A cover is the longest route of the parent node's own stage. When a
        node gets a new parent, by an insert above it or a collapse, its cover
        is rewritten on the same merge token as the commit.
-     - top-level test, see the IPv6 verification plan
+     - ``test_review_v6_1`` (both sequences, then with lookups at full rate through every commit), ``test_mc6_collapse_cover``, and the merge engine unit testbench, which checks the cover of every reachable chunk after every entry
    * - V6-2
      - A leaf serves a whole interval, so a leaf commit could not give one
        position a pointer. With S, two /64s and then 2001:db8:1:500::/64, the
@@ -44,7 +44,7 @@ fail on the original fault.
        with the position split out as its own interval, and commits it at its
        parent. An entry builds at most three nodes (route node, branch node
        and rebuilt parent).
-     - top-level test, see the IPv6 verification plan
+     - ``test_review_v6_2`` (three to ten /64s under S, a /56 over them, and deletes), and the merge engine unit testbench at sparse and dense sizes with a sibling that parts at the parent's stage
    * - V6-3
      - A quota in routes left the stage pools unprotected. One VRF filled
        C\ :sub:`15` with /128 loopbacks far below its maximum, and another
@@ -54,7 +54,7 @@ fail on the original fault.
        fractions of every pool and holds taken at commit for the worst-case
        growth. Quota and full are decided at commit, so no committed entry
        waits for memory.
-     - top-level test, see the IPv6 verification plan
+     - ``test_review_v6_3``, which fails: the first VRF 1 add retires 9,603 cycles after its commit, over the specification's bound (see the known issues)
    * - V6-4
      - An entry waiting for memory blocked deletes. A shadowed add waiting for
        C\ :sub:`15` held back the delete on its key, and a waiting long add
@@ -62,7 +62,7 @@ fail on the original fault.
        freed LF1.
      - medium
      - The waiting state is gone with the fix of V6-3.
-     - top-level test, see the IPv6 verification plan
+     - ``test_review_v6_4`` (a delete of a pending /128 with the pools at their reserve, and a /9 delete with LF1 pledged)
 
 2. Review of the Interface Specification
 ========================================
@@ -108,8 +108,8 @@ numbers refer to the interface specification.
        the route node is built, which brings a short entry to 3,550 cycles.
        The condition under which the engine keeps up with one command every
        4,000 cycles is stated (section 6).
-     - none yet, because the merge engine is being built. Its unit testbench
-       and the top-level update tests must measure the merge time.
+     - ``test_update_latency`` and ``test_sustained_updates`` (retire times at
+       full lookup load), and the merge engine unit testbench's merge times
    * - LS-3
      - Every borrower was charged the return of three copied nodes, so the
        specification gave up the 16,000-cycle figure when two or three terms
@@ -119,8 +119,9 @@ numbers refer to the interface specification.
      - The formula has separate return terms for a delete (1,330 cycles) and
        a step (490 cycles), and short adds never borrow. The sustained bound
        is 11,550 cycles in the worst case, within 16,000 (section 6).
-     - none yet, as for LS-2. The former known issue on reserve returns is
-       replaced by one for bursts, which still exceed 16,000 cycles.
+     - ``test_review_v6_4`` (a delete on the reserve), and the merge engine unit
+       testbench's copy-back cases. Bursts still exceed 16,000 cycles by the
+       formula (see the known issues).
    * - LS-4
      - Quota counted the holds of pending entries. A VRF at VRF_MAX 16 that
        owned one LF\ :sub:`3` page was refused quota for a second /64 while
@@ -141,7 +142,7 @@ numbers refer to the interface specification.
      - medium
      - ``CREDITS`` is 128 in both builds (section 3.3). The top's parameter
        is changed with the top.
-     - top-level test, see the IPv6 verification plan
+     - ``test_fairness`` with weights 1 to 4, and ``test_reset_mid_traffic``, which counts each port's credits after a reset
    * - LS-6
      - The formula left out the entry in merge at the commit. An add taken in
        cycle 0 and another committed in cycle 10 gave a bound of 4,600
@@ -150,7 +151,8 @@ numbers refer to the interface specification.
      - The formula adds the rest of the entry in merge, and S is a whole step,
        because an entry that commits during a round waits for the next one
        (section 6).
-     - none yet, as for LS-2
+     - ``test_review_v6_3``, which applies the formula to entries committed
+       while others are merged
    * - LS-7
      - The full rule used POOL_FREE, which is one page lower while another
        VRF's delete borrows the reserve, so an add within its VRF's minimum
@@ -178,7 +180,7 @@ numbers refer to the interface specification.
      - low
      - VRF_ROUTES is 18 bits wide (section 9.2). The register file is changed
        with the top.
-     - none yet
+     - none
    * - LS-10
      - "Pending" covered both entries waiting for merge and entries in merge,
        so an add on the key of an add in merge could overwrite it or take a
@@ -195,7 +197,7 @@ numbers refer to the interface specification.
      - low
      - It is decided by the usual rules and commits when answered ok
        (sections 5.4 and 8).
-     - none yet
+     - none
    * - LS-12
      - It was open whether a lent reserve page counts in the borrowing VRF's
        POOL_OWNED and against its maximum, and whether a freed block leaves
@@ -227,7 +229,7 @@ numbers refer to the interface specification.
      - low
      - These registers read their reset values until STATUS[0] is set
        (section 9.1).
-     - none yet
+     - none
 
 LS-6, LS-8 and LS-14 apply in the same words to the IPv4 engine's interface
 specification, which is not changed by this review.
