@@ -86,7 +86,7 @@ module chn_lpm6_regs
 
   localparam logic [31:0] ID_VALUE = 32'h4348_4E36;
   localparam logic [31:0] BUILD_VALUE = {11'd0, 5'(NUM_VRF), 12'd0, 4'(L6_PORTS)};
-  localparam int unsigned ROUTES_W = 17;
+  localparam int unsigned ROUTES_W = 18;
   localparam int unsigned OCC_W = DELTA_IDX_W + 1;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned NUM_STS = 4;

@@ -83,7 +83,7 @@ class RegisterMap:
         for vrf in range(num_vrf):
             self._add(f"VRF_MIN[{vrf}]", vrf_min(vrf), "RW", 0, 0x1FF)
             self._add(f"VRF_MAX[{vrf}]", vrf_max(vrf), "RW", FRACTION, 0x1FF)
-            self._add(f"VRF_ROUTES[{vrf}]", vrf_routes(vrf), "RO", 0, 0x1FFFF)
+            self._add(f"VRF_ROUTES[{vrf}]", vrf_routes(vrf), "RO", 0, 0x3FFFF)
         for port in range(PORTS):
             self._add(f"LOOKUPS[{port}]", lookups(port), "counter", 0, 0xFFFFFFFF)
             self._add(f"HITS[{port}]", hits(port), "counter", 0, 0xFFFFFFFF)
