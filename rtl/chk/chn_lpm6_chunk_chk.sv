@@ -94,6 +94,14 @@ module chn_lpm6_chunk_chk
     $error("stage %0d leaf pop without a token and a request, or a request skipped", STAGE);
   end
 
+  // No read can answer before one was popped after reset
+  a_chunk_no_early_response :
+  assert property (settle_count < RAM_LATENCY |-> !(chunk_merge_rsp.valid || cover_merge_rsp.valid || leaf_merge_rsp.valid))
+  else begin
+    chn_lpm6_lookup_chk_pkg::failures++;
+    $error("read response within two cycles of reset");
+  end
+
   a_chunk_read_response :
   assert property (settled |-> chunk_merge_rsp.valid == $past(chunk_merge_pop && !merge_chunk_req.write, RAM_LATENCY))
   else begin

@@ -71,6 +71,14 @@ module chn_lpm6_l1_chk
     $error("LF1 pop without a token and a request, or a request skipped");
   end
 
+  // No read can answer before one was popped after reset
+  a_l1_no_early_response :
+  assert property (settle_count < RAM_LATENCY |-> !(g1_merge_rsp.valid || lf1_merge_rsp.valid))
+  else begin
+    chn_lpm6_lookup_chk_pkg::failures++;
+    $error("read response within two cycles of reset");
+  end
+
   a_g1_read_response :
   assert property (settled |-> g1_merge_rsp.valid == $past(g1_merge_pop && !merge_g1_req.write, RAM_LATENCY))
   else begin

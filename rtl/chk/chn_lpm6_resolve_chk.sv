@@ -59,6 +59,14 @@ module chn_lpm6_resolve_chk
     $error("default route pop without a token and a request, or a request skipped");
   end
 
+  // No read can answer before one was popped after reset
+  a_def_no_early_response :
+  assert property (settle_count < RAM_LATENCY |-> !def_merge_rsp.valid)
+  else begin
+    chn_lpm6_lookup_chk_pkg::failures++;
+    $error("read response within two cycles of reset");
+  end
+
   a_def_read_response :
   assert property (settled |-> def_merge_rsp.valid == $past(def_merge_pop && !merge_def_req.write, RAM_LATENCY))
   else begin
