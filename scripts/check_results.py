@@ -103,7 +103,7 @@ def main():
         print(f"{status:<6} {name}: {detail}")
 
     for name in sorted(set(known) - seen):
-        if name.startswith(("target.", "feature.", "mutant.")):
+        if name.startswith(("target.", "feature.", "mutant.", "cover.", "weakness.")):
             continue
         print(f"note   {name} is listed as a known issue but did not run")
 
