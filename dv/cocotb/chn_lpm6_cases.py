@@ -999,6 +999,16 @@ def shares(env, begin, end):
     return [sum(1 for accept in state.accepts if begin <= accept < end) for state in env.port]
 
 
+async def accepted_shares(env, begin, end):
+    """Accepts of every port in [begin, end), counted once their results are back.
+
+    The monitor records an accept only when its result returns, so the last
+    L cycles of a window are missing until then.
+    """
+    await env.cycles(LATENCY + 10)
+    return shares(env, begin, end)
+
+
 def max_wait(env, port, begin, end):
     state = env.port[port]
     waits = [wait for wait, accept in zip(state.waits, state.accepts) if begin <= accept < end]
@@ -1076,10 +1086,11 @@ async def fairness(dut, window=3000):
     await env.cycles(200)
     begin = env.cycle
     await env.cycles(window)
-    counts = shares(env, begin, env.cycle)
+    end = env.cycle
+    counts = await accepted_shares(env, begin, end)
     for port in range(env.ports):
         share = counts[port] / max(1, sum(counts))
-        wait = max_wait(env, port, begin, env.cycle)
+        wait = max_wait(env, port, begin, end)
         env.figure("saturated, equal weights: port %d gets %.4f of the lookups, longest wait %s cycles", port, share, wait)
         if share < 1 / env.ports - 0.01:
             env.error(f"saturated: port {port} gets {share:.4f} of the lookups with equal weights")
@@ -1095,7 +1106,7 @@ async def fairness(dut, window=3000):
     await env.cycles(200)
     begin = env.cycle
     await env.cycles(window)
-    counts = shares(env, begin, env.cycle)
+    counts = await accepted_shares(env, begin, env.cycle)
     for port, weight in enumerate(weights):
         share = counts[port] / max(1, sum(counts))
         expected = weight / sum(weights)
@@ -1114,7 +1125,7 @@ async def fairness(dut, window=3000):
     begin = env.cycle
     await env.cycles(window)
     end = env.cycle
-    counts = shares(env, begin, end)
+    counts = await accepted_shares(env, begin, end)
     env.figure("port 0 at triple its share gets %.4f of the slots", counts[0] / (end - begin))
     for port in range(1, env.ports):
         slots = counts[port] / (end - begin)
