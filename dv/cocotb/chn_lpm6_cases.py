@@ -921,9 +921,11 @@ async def reset_mid_traffic(dut):
     await env.cycles(300)
 
     # Credits start again from CREDITS
+    # Four saturated ports share one slot a cycle, so a port needs about
+    # 4 x CREDITS cycles to spend its credits before it stops.
     await env.drain_lookups()
     env.all_ports(plan_source(generator, plans), credit_rate=0.0)
-    await env.cycles(LATENCY + 200)
+    await env.cycles(env.ports * CREDITS + LATENCY + 200)
     for port, state in enumerate(env.port):
         if state.results != CREDITS + len(state.returns):
             env.error(f"port {port}: {state.results} results with {CREDITS} credits and {len(state.returns)} returned since reset")
