@@ -31,6 +31,7 @@ UPDATE_LIMIT = 16000
 SHARE_LIMIT  = 7 / 8
 WAIT_LIMIT   = 8
 MERGE_LIMIT  = 200000
+ROUTES_MASK  = 0x3FFFF
 
 # Terms of the specification's retire bound at MERGE_SHARE 8
 STEP_CYCLES   = 1300
@@ -193,6 +194,20 @@ async def retire_time(env, record, limit=3 * UPDATE_LIMIT):
     """Cycles from a command's commit until DELTA_OCC reads 0."""
     await env.wait_merged(limit=limit, poll=8)
     return env.apb_accesses[-1][0] - record.status_cycle
+
+
+async def route_retire_time(env, record, before, limit=3 * UPDATE_LIMIT):
+    """Cycles from the commit of an add of a new route until VRF_ROUTES of its VRF moves off before."""
+    vrf = record.command.vrf
+    while True:
+        seen = await env.read(reg.vrf_routes(vrf)) & ROUTES_MASK
+        waited = env.apb_accesses[-1][0] - record.status_cycle
+        if seen != before:
+            return waited
+        if waited > limit:
+            env.error(f"{record.command}: VRF_ROUTES[{vrf}] still reads {before} {waited} cycles after the commit")
+            return waited
+        await env.cycles(8)
 
 
 # -----------------------------------------------------------------------------
@@ -756,9 +771,9 @@ async def flood_hosts(env, vrf, base, limit):
     return added
 
 
-def update_bound(entries, borrows=0):
-    """Retire bound of a short entry with entries merged up to and including its own, and a step ahead."""
-    return STEP_CYCLES + entries * MERGE_CYCLES + borrows * RETURN_CYCLES
+def update_bound(entries, borrows=0, step=True):
+    """Retire bound of a short entry with entries merged up to and including its own."""
+    return STEP_CYCLES * step + entries * MERGE_CYCLES + borrows * RETURN_CYCLES
 
 
 # -----------------------------------------------------------------------------
@@ -835,17 +850,23 @@ async def review_v6_3(dut):
     filled = await flood_hosts(env, 0, bases[0], 40)
     ahead = await env.occupancy()
     env.figure("V6-3: VRF 0 had %d /128s committed before a refusal, %d entries pending", len(filled), ahead)
+
+    # Merges take the VRFs in turn and no long entry is pending, so each VRF 1
+    # add retires behind at most the rest of the VRF 0 entry in merge.
+    bound = update_bound(2, step=False)
     times = []
+    waiting = []
     for index, key in enumerate(host_keys(1, bases[1], 3)):
+        before = await env.read(reg.vrf_routes(1)) & ROUTES_MASK
+        waiting.append(await env.occupancy())
         record = await env.send(add(*key, 700 + index), expect=OK_ONLY)
         if record.status.code != CODE_OK:
             continue
-        cycles = await retire_time(env, record, limit=4 * update_bound(ahead + 1))
+        cycles = await route_retire_time(env, record, before, limit=4 * update_bound(ahead + 1))
         times.append(cycles)
-        bound = update_bound(2 + index)
         if cycles > bound:
             env.error(f"V6-3: VRF 1 add {index} within its minimum retired {cycles} cycles after its commit, bound {bound}")
-    env.figure("V6-3: VRF 1 adds within its minimum retired in %s cycles", times)
+    env.figure("V6-3: VRF 1 adds within its minimum retired in %s cycles, bound %d, with %s entries pending ahead", times, bound, waiting)
     await at_rest(env)
     await finish(env)
 
