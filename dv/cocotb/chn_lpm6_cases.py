@@ -1209,3 +1209,129 @@ async def sustained_updates(dut, updates=6, period=4000):
     await at_rest(env)
     await finish(env)
 
+
+
+# -----------------------------------------------------------------------------
+# 9. Protocol model counterexamples
+# -----------------------------------------------------------------------------
+
+MC6_SITE    = net("2001:db8:1::/48")
+MC6_FIRST   = net("2001:db8:1:100::/64")
+MC6_SECOND  = net("2001:db8:1:200::/64")
+MC6_SIBLING = net("2001:db8:2::/48")
+
+
+def node_misses(generator, vrf, length, prefix, count=4):
+    """Addresses on the path of a byte-aligned route's node whose leaf byte differs from the route's."""
+    shift = 128 - length
+    addresses = []
+    for _ in range(count):
+        leaf = ((prefix >> shift) + generator.randrange(1, 256)) & 0xFF
+        upper = (prefix >> (shift + 8)) << (shift + 8)
+        addresses.append((vrf, upper | leaf << shift | generator.getrandbits(shift)))
+    return addresses
+
+
+def node_probe(generator, vrf, routes):
+    """Hits of every route and misses of its node's leaf."""
+    addresses = []
+    for length, prefix in routes:
+        addresses += [(vrf, prefix), (vrf, below(generator, prefix, length, 128))]
+        addresses += node_misses(generator, vrf, length, prefix)
+    return addresses
+
+
+def check_next_slot(env, commits, slots=2):
+    """Some port accepted a lookup within slots cycles after every commit."""
+    for cycle in commits:
+        if not any(bisect.bisect_right(state.accepts, cycle + slots) > bisect.bisect_right(state.accepts, cycle) for state in env.port):
+            env.error(f"no lookup accepted in the {slots} cycles after the commit in cycle {cycle}")
+
+
+async def merged_run(env, generator, phases):
+    """(command, addresses) one at a time, each merged before the next, every port looking up its addresses."""
+    commits = []
+    for command, addresses in phases:
+        env.all_ports(address_source(generator, addresses))
+        await env.cycles(generator.randrange(40, 120))
+        commits += await send_all(env, [command])
+        await env.wait_merged(poll=8)
+        await env.cycles(generator.randrange(0, 150))
+    await windows_covered(env, commits)
+    check_next_slot(env, commits)
+    return commits
+
+
+async def mc6_collapse_cover(dut):
+    """A node that collapses into its grandparent takes the /48 as its cover on the commit."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 20)
+    addresses = node_probe(generator, 0, [MC6_SITE, MC6_FIRST, MC6_SECOND])
+    addresses += [(0, ip(text)) for text in ("2001:db8:1:2ff::1", "2001:db8:1:201::1", "2001:db8:1:1ff::1", "2001:db8:1:300::1")]
+    commands = [add(0, *MC6_SITE, 48), add(0, *MC6_FIRST, 64), add(0, *MC6_SECOND, 65), delete(0, *MC6_FIRST)]
+    for index in range(2):
+        commands += [add(0, *MC6_FIRST, 66 + index), delete(0, *MC6_FIRST)]
+    commands += [delete(0, *MC6_SECOND), delete(0, *MC6_SITE)]
+    await merged_run(env, generator, [(command, addresses) for command in commands])
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_new_node(dut, rounds=2):
+    """A /48, a /64 under it and a /128 under that in an empty VRF, each looked up from its commit on."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 21)
+    host = net("2001:db8:1:100::1/128")
+    routes = [MC6_SITE, MC6_FIRST, host]
+    phases = []
+    for index in range(rounds):
+        for position, (length, prefix) in enumerate(routes):
+            phases.append((add(1, length, prefix, 80 + 10 * index + position), node_probe(generator, 1, [(length, prefix)])))
+        everything = node_probe(generator, 1, routes)
+        phases += [(delete(1, length, prefix), everything) for length, prefix in reversed(routes)]
+    await merged_run(env, generator, phases)
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_cover_before_retire(dut, rounds=2):
+    """A /48 added above a /64's node, looked up through its retirement with a new parent and with the same parent."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 22)
+    addresses = node_probe(generator, 0, [MC6_FIRST, MC6_SIBLING])
+    addresses += node_misses(generator, 0, *MC6_FIRST, count=8)
+    addresses += [(0, ip(text)) for text in ("2001:db8:1:1ff::1", "2001:db8:1:101::1", "2001:db8:1:300::1")]
+
+    # S gives the /64's node a new parent
+    commands = [add(0, *MC6_FIRST, 64), add(0, *MC6_SITE, 48), delete(0, *MC6_SITE)]
+
+    # The sibling /48 builds the parent first, so S only rewrites the cover
+    commands += [add(0, *MC6_SIBLING, 47)]
+    for index in range(rounds):
+        commands += [add(0, *MC6_SITE, 49 + index), delete(0, *MC6_SITE)]
+    commands += [delete(0, *MC6_SIBLING), delete(0, *MC6_FIRST)]
+    await merged_run(env, generator, [(command, addresses) for command in commands])
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_reclaim(dut, rounds=20, gap=(50, 350)):
+    """The same /64 and /128 added and deleted over and over, so replaced blocks are freed and taken again."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 23)
+    subnet, host = net("2001:db8:5:100::/64"), net("2001:db8:5:100::1/128")
+    addresses = node_probe(generator, 0, [subnet, host]) + [(0, ip("2001:db8:5:200::1"))]
+    env.all_ports(address_source(generator, addresses))
+    await env.cycles(200)
+    commands = []
+    for index in range(rounds):
+        commands += [add(0, *subnet, 100 + index), add(0, *host, 200 + index), delete(0, *host), delete(0, *subnet)]
+    commits = await send_all(env, commands, gap=gap)
+    await env.wait_merged(poll=8)
+    await windows_covered(env, commits)
+    merges = await env.read(reg.MERGES)
+    env.figure("reclaim: %d commits of one /64 and one /128, %d entries merged", len(commits), merges)
+    if merges < rounds:
+        env.error(f"only {merges} entries merged over {rounds} rounds, too few for blocks to be freed and reused")
+    await at_rest(env)
+    await finish(env)

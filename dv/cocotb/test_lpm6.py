@@ -165,3 +165,23 @@ async def test_update_latency(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def test_sustained_updates(dut):
     await cases.sustained_updates(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_mc6_collapse_cover(dut):
+    await cases.mc6_collapse_cover(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_mc6_new_node(dut):
+    await cases.mc6_new_node(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_mc6_cover_before_retire(dut):
+    await cases.mc6_cover_before_retire(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_mc6_reclaim(dut):
+    await cases.mc6_reclaim(dut)

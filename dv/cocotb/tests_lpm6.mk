@@ -16,7 +16,8 @@ COCOTB_TESTS_lpm6 := test_init_registers test_command_errors test_status_backpre
                      test_long_entry_steps test_quota_while_other_updates test_review_v6_1 \
                      test_review_v6_2 test_review_v6_3 test_review_v6_4 test_reset_mid_traffic \
                      test_reset_mid_merge test_reset_first_cycle test_lookup_share test_share_setting test_fairness \
-                     test_update_latency test_sustained_updates
+                     test_update_latency test_sustained_updates test_mc6_collapse_cover test_mc6_new_node \
+                     test_mc6_cover_before_retire test_mc6_reclaim
 
 # Tests run again from a random start state of every flop and memory
 COCOTB_RANDOM_INIT_lpm6 := test_reset_first_cycle test_small_table
