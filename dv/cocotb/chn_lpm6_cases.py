@@ -34,7 +34,6 @@ MERGE_LIMIT  = 200000
 ROUTES_MASK  = 0x3FFFF
 
 # Terms of the specification's retire bound at MERGE_SHARE 8
-STEP_CYCLES   = 1300
 MERGE_CYCLES  = 3550
 RETURN_CYCLES = 1330
 
@@ -771,9 +770,9 @@ async def flood_hosts(env, vrf, base, limit):
     return added
 
 
-def update_bound(entries, borrows=0, step=True):
-    """Retire bound of a short entry with entries merged up to and including its own."""
-    return STEP_CYCLES * step + entries * MERGE_CYCLES + borrows * RETURN_CYCLES
+def update_bound(entries, borrows=0):
+    """Retire bound of a short entry with no long entry ahead and entries merged up to and including its own."""
+    return entries * MERGE_CYCLES + borrows * RETURN_CYCLES
 
 
 # -----------------------------------------------------------------------------
@@ -853,7 +852,7 @@ async def review_v6_3(dut):
 
     # Merges take the VRFs in turn and no long entry is pending, so each VRF 1
     # add retires behind at most the rest of the VRF 0 entry in merge.
-    bound = update_bound(2, step=False)
+    bound = update_bound(2)
     times = []
     waiting = []
     for index, key in enumerate(host_keys(1, bases[1], 3)):
@@ -885,6 +884,8 @@ async def review_v6_4(dut):
     removal = await env.send(delete(*filled[-1]), expect=OK_ONLY)
     entries = await env.occupancy()
     cycles = await retire_time(env, removal, limit=4 * update_bound(entries, 1))
+
+    # Only /128s are pending, so no step of a long entry is ahead
     bound = update_bound(entries, 1)
     env.figure("V6-4: delete of a pending add with the pools at their reserve retired in %d cycles, bound %d", cycles, bound)
     if cycles > bound:
