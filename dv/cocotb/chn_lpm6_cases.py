@@ -31,9 +31,9 @@ UPDATE_LIMIT = 16000
 SHARE_LIMIT  = 7 / 8
 WAIT_LIMIT   = 8
 MERGE_LIMIT  = 200000
+ROUTES_MASK  = 0x3FFFF
 
 # Terms of the specification's retire bound at MERGE_SHARE 8
-STEP_CYCLES   = 1300
 MERGE_CYCLES  = 3550
 RETURN_CYCLES = 1330
 
@@ -193,6 +193,20 @@ async def retire_time(env, record, limit=3 * UPDATE_LIMIT):
     """Cycles from a command's commit until DELTA_OCC reads 0."""
     await env.wait_merged(limit=limit, poll=8)
     return env.apb_accesses[-1][0] - record.status_cycle
+
+
+async def route_retire_time(env, record, before, limit=3 * UPDATE_LIMIT):
+    """Cycles from the commit of an add of a new route until VRF_ROUTES of its VRF moves off before."""
+    vrf = record.command.vrf
+    while True:
+        seen = await env.read(reg.vrf_routes(vrf)) & ROUTES_MASK
+        waited = env.apb_accesses[-1][0] - record.status_cycle
+        if seen != before:
+            return waited
+        if waited > limit:
+            env.error(f"{record.command}: VRF_ROUTES[{vrf}] still reads {before} {waited} cycles after the commit")
+            return waited
+        await env.cycles(8)
 
 
 # -----------------------------------------------------------------------------
@@ -757,8 +771,8 @@ async def flood_hosts(env, vrf, base, limit):
 
 
 def update_bound(entries, borrows=0):
-    """Retire bound of a short entry with entries merged up to and including its own, and a step ahead."""
-    return STEP_CYCLES + entries * MERGE_CYCLES + borrows * RETURN_CYCLES
+    """Retire bound of a short entry with no long entry ahead and entries merged up to and including its own."""
+    return entries * MERGE_CYCLES + borrows * RETURN_CYCLES
 
 
 # -----------------------------------------------------------------------------
@@ -835,17 +849,23 @@ async def review_v6_3(dut):
     filled = await flood_hosts(env, 0, bases[0], 40)
     ahead = await env.occupancy()
     env.figure("V6-3: VRF 0 had %d /128s committed before a refusal, %d entries pending", len(filled), ahead)
+
+    # Merges take the VRFs in turn and no long entry is pending, so each VRF 1
+    # add retires behind at most the rest of the VRF 0 entry in merge.
+    bound = update_bound(2)
     times = []
+    waiting = []
     for index, key in enumerate(host_keys(1, bases[1], 3)):
+        before = await env.read(reg.vrf_routes(1)) & ROUTES_MASK
+        waiting.append(await env.occupancy())
         record = await env.send(add(*key, 700 + index), expect=OK_ONLY)
         if record.status.code != CODE_OK:
             continue
-        cycles = await retire_time(env, record, limit=4 * update_bound(ahead + 1))
+        cycles = await route_retire_time(env, record, before, limit=4 * update_bound(ahead + 1))
         times.append(cycles)
-        bound = update_bound(2 + index)
         if cycles > bound:
             env.error(f"V6-3: VRF 1 add {index} within its minimum retired {cycles} cycles after its commit, bound {bound}")
-    env.figure("V6-3: VRF 1 adds within its minimum retired in %s cycles", times)
+    env.figure("V6-3: VRF 1 adds within its minimum retired in %s cycles, bound %d, with %s entries pending ahead", times, bound, waiting)
     await at_rest(env)
     await finish(env)
 
@@ -864,6 +884,8 @@ async def review_v6_4(dut):
     removal = await env.send(delete(*filled[-1]), expect=OK_ONLY)
     entries = await env.occupancy()
     cycles = await retire_time(env, removal, limit=4 * update_bound(entries, 1))
+
+    # Only /128s are pending, so no step of a long entry is ahead
     bound = update_bound(entries, 1)
     env.figure("V6-4: delete of a pending add with the pools at their reserve retired in %d cycles, bound %d", cycles, bound)
     if cycles > bound:
@@ -921,9 +943,11 @@ async def reset_mid_traffic(dut):
     await env.cycles(300)
 
     # Credits start again from CREDITS
+    # Four saturated ports share one slot a cycle, so a port needs about
+    # 4 x CREDITS cycles to spend its credits before it stops.
     await env.drain_lookups()
     env.all_ports(plan_source(generator, plans), credit_rate=0.0)
-    await env.cycles(LATENCY + 200)
+    await env.cycles(env.ports * CREDITS + LATENCY + 200)
     for port, state in enumerate(env.port):
         if state.results != CREDITS + len(state.returns):
             env.error(f"port {port}: {state.results} results with {CREDITS} credits and {len(state.returns)} returned since reset")
@@ -997,6 +1021,16 @@ async def reset_first_cycle(dut):
 
 def shares(env, begin, end):
     return [sum(1 for accept in state.accepts if begin <= accept < end) for state in env.port]
+
+
+async def accepted_shares(env, begin, end):
+    """Accepts of every port in [begin, end), counted once their results are back.
+
+    The monitor records an accept only when its result returns, so the last
+    L cycles of a window are missing until then.
+    """
+    await env.cycles(LATENCY + 10)
+    return shares(env, begin, end)
 
 
 def max_wait(env, port, begin, end):
@@ -1076,10 +1110,11 @@ async def fairness(dut, window=3000):
     await env.cycles(200)
     begin = env.cycle
     await env.cycles(window)
-    counts = shares(env, begin, env.cycle)
+    end = env.cycle
+    counts = await accepted_shares(env, begin, end)
     for port in range(env.ports):
         share = counts[port] / max(1, sum(counts))
-        wait = max_wait(env, port, begin, env.cycle)
+        wait = max_wait(env, port, begin, end)
         env.figure("saturated, equal weights: port %d gets %.4f of the lookups, longest wait %s cycles", port, share, wait)
         if share < 1 / env.ports - 0.01:
             env.error(f"saturated: port {port} gets {share:.4f} of the lookups with equal weights")
@@ -1095,7 +1130,7 @@ async def fairness(dut, window=3000):
     await env.cycles(200)
     begin = env.cycle
     await env.cycles(window)
-    counts = shares(env, begin, env.cycle)
+    counts = await accepted_shares(env, begin, env.cycle)
     for port, weight in enumerate(weights):
         share = counts[port] / max(1, sum(counts))
         expected = weight / sum(weights)
@@ -1114,7 +1149,7 @@ async def fairness(dut, window=3000):
     begin = env.cycle
     await env.cycles(window)
     end = env.cycle
-    counts = shares(env, begin, end)
+    counts = await accepted_shares(env, begin, end)
     env.figure("port 0 at triple its share gets %.4f of the slots", counts[0] / (end - begin))
     for port in range(1, env.ports):
         slots = counts[port] / (end - begin)
@@ -1175,3 +1210,129 @@ async def sustained_updates(dut, updates=6, period=4000):
     await at_rest(env)
     await finish(env)
 
+
+
+# -----------------------------------------------------------------------------
+# 9. Protocol model counterexamples
+# -----------------------------------------------------------------------------
+
+MC6_SITE    = net("2001:db8:1::/48")
+MC6_FIRST   = net("2001:db8:1:100::/64")
+MC6_SECOND  = net("2001:db8:1:200::/64")
+MC6_SIBLING = net("2001:db8:2::/48")
+
+
+def node_misses(generator, vrf, length, prefix, count=4):
+    """Addresses on the path of a byte-aligned route's node whose leaf byte differs from the route's."""
+    shift = 128 - length
+    addresses = []
+    for _ in range(count):
+        leaf = ((prefix >> shift) + generator.randrange(1, 256)) & 0xFF
+        upper = (prefix >> (shift + 8)) << (shift + 8)
+        addresses.append((vrf, upper | leaf << shift | generator.getrandbits(shift)))
+    return addresses
+
+
+def node_probe(generator, vrf, routes):
+    """Hits of every route and misses of its node's leaf."""
+    addresses = []
+    for length, prefix in routes:
+        addresses += [(vrf, prefix), (vrf, below(generator, prefix, length, 128))]
+        addresses += node_misses(generator, vrf, length, prefix)
+    return addresses
+
+
+def check_next_slot(env, commits, slots=2):
+    """Some port accepted a lookup within slots cycles after every commit."""
+    for cycle in commits:
+        if not any(bisect.bisect_right(state.accepts, cycle + slots) > bisect.bisect_right(state.accepts, cycle) for state in env.port):
+            env.error(f"no lookup accepted in the {slots} cycles after the commit in cycle {cycle}")
+
+
+async def merged_run(env, generator, phases):
+    """(command, addresses) one at a time, each merged before the next, every port looking up its addresses."""
+    commits = []
+    for command, addresses in phases:
+        env.all_ports(address_source(generator, addresses))
+        await env.cycles(generator.randrange(40, 120))
+        commits += await send_all(env, [command])
+        await env.wait_merged(poll=8)
+        await env.cycles(generator.randrange(0, 150))
+    await windows_covered(env, commits)
+    check_next_slot(env, commits)
+    return commits
+
+
+async def mc6_collapse_cover(dut):
+    """A node that collapses into its grandparent takes the /48 as its cover on the commit."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 20)
+    addresses = node_probe(generator, 0, [MC6_SITE, MC6_FIRST, MC6_SECOND])
+    addresses += [(0, ip(text)) for text in ("2001:db8:1:2ff::1", "2001:db8:1:201::1", "2001:db8:1:1ff::1", "2001:db8:1:300::1")]
+    commands = [add(0, *MC6_SITE, 48), add(0, *MC6_FIRST, 64), add(0, *MC6_SECOND, 65), delete(0, *MC6_FIRST)]
+    for index in range(2):
+        commands += [add(0, *MC6_FIRST, 66 + index), delete(0, *MC6_FIRST)]
+    commands += [delete(0, *MC6_SECOND), delete(0, *MC6_SITE)]
+    await merged_run(env, generator, [(command, addresses) for command in commands])
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_new_node(dut, rounds=2):
+    """A /48, a /64 under it and a /128 under that in an empty VRF, each looked up from its commit on."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 21)
+    host = net("2001:db8:1:100::1/128")
+    routes = [MC6_SITE, MC6_FIRST, host]
+    phases = []
+    for index in range(rounds):
+        for position, (length, prefix) in enumerate(routes):
+            phases.append((add(1, length, prefix, 80 + 10 * index + position), node_probe(generator, 1, [(length, prefix)])))
+        everything = node_probe(generator, 1, routes)
+        phases += [(delete(1, length, prefix), everything) for length, prefix in reversed(routes)]
+    await merged_run(env, generator, phases)
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_cover_before_retire(dut, rounds=2):
+    """A /48 added above a /64's node, looked up through its retirement with a new parent and with the same parent."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 22)
+    addresses = node_probe(generator, 0, [MC6_FIRST, MC6_SIBLING])
+    addresses += node_misses(generator, 0, *MC6_FIRST, count=8)
+    addresses += [(0, ip(text)) for text in ("2001:db8:1:1ff::1", "2001:db8:1:101::1", "2001:db8:1:300::1")]
+
+    # S gives the /64's node a new parent
+    commands = [add(0, *MC6_FIRST, 64), add(0, *MC6_SITE, 48), delete(0, *MC6_SITE)]
+
+    # The sibling /48 builds the parent first, so S only rewrites the cover
+    commands += [add(0, *MC6_SIBLING, 47)]
+    for index in range(rounds):
+        commands += [add(0, *MC6_SITE, 49 + index), delete(0, *MC6_SITE)]
+    commands += [delete(0, *MC6_SIBLING), delete(0, *MC6_FIRST)]
+    await merged_run(env, generator, [(command, addresses) for command in commands])
+    await at_rest(env)
+    await finish(env)
+
+
+async def mc6_reclaim(dut, rounds=20, gap=(50, 350)):
+    """The same /64 and /128 added and deleted over and over, so replaced blocks are freed and taken again."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 23)
+    subnet, host = net("2001:db8:5:100::/64"), net("2001:db8:5:100::1/128")
+    addresses = node_probe(generator, 0, [subnet, host]) + [(0, ip("2001:db8:5:200::1"))]
+    env.all_ports(address_source(generator, addresses))
+    await env.cycles(200)
+    commands = []
+    for index in range(rounds):
+        commands += [add(0, *subnet, 100 + index), add(0, *host, 200 + index), delete(0, *host), delete(0, *subnet)]
+    commits = await send_all(env, commands, gap=gap)
+    await env.wait_merged(poll=8)
+    await windows_covered(env, commits)
+    merges = await env.read(reg.MERGES)
+    env.figure("reclaim: %d commits of one /64 and one /128, %d entries merged", len(commits), merges)
+    if merges < rounds:
+        env.error(f"only {merges} entries merged over {rounds} rounds, too few for blocks to be freed and reused")
+    await at_rest(env)
+    await finish(env)
