@@ -91,16 +91,18 @@ synth_reference = $(SYNTHESIS) ref --top $(1) -o $(2) --findings $(2).found \
 # run one at a time and stop at the first error (-j1 -S), whatever the calling
 # make was given, because its results are not declared for parallel runs.
 # $(1) flow variables, $(2) flow target
-# The router keeps the ports of the modules that synthesis kept, and one
-# form of each, so that the routed netlist can be cut along them
-# (tools/layout_modules.tcl before the floorplan).
+# The router repairs timing again on the extracted wires after detailed
+# routing (tools/layout_routed.tcl).
 layout_flow = $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile \
-              OPENROAD_EXE=$(shell command -v $(ROUTER)) PRE_FLOORPLAN_TCL=$(CURDIR)/tools/layout_modules.tcl \
+              OPENROAD_EXE=$(shell command -v $(ROUTER)) \
+              POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/layout_routed.tcl \
               $(1) $(2)
 
 # -----------------------------------------------------------------------------
 # Equivalence
 # -----------------------------------------------------------------------------
+
+EQUIVALENCE_THREADS ?= 2
 
 # $(1) folder holding the job file; inputs lie one folder below it
 equivalence_run = cd $(1) && $(EQUIVALENCE) --config job.yaml
@@ -132,9 +134,29 @@ define equivalence_job
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "control_rule: off"; \
+  echo "threads: $(EQUIVALENCE_THREADS)"; \
   echo "budget_wall_s: $(7)" ) > $(1)
 endef
 comma := ,
+
+# Synthesized against routed netlist. Layout adds buffers, resizes cells and
+# pads hold, but moves no register, so registers are paired one to one and
+# compared from any state (mode strict), which is stronger than the unit
+# jobs' claim from reset.
+# $(1) job file, $(2) top, $(3) synthesized netlist relative to the job
+# folder, $(4) routed netlist relative to it, $(5) Liberty files,
+# $(6) wall budget in seconds
+define equivalence_netlists_job
+( echo "input_paths: ['$(3)', '$(4)']"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
+  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(5),'$(lib)'))]"; \
+  echo "registers: paired"; \
+  echo "clock: ['clk']"; \
+  echo "control_rule: off"; \
+  echo "threads: $(EQUIVALENCE_THREADS)"; \
+  echo "budget_wall_s: $(6)" ) > $(1)
+endef
 
 # -----------------------------------------------------------------------------
 # Coverage and formal
