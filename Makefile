@@ -231,10 +231,11 @@ $(BUILD)/synth/%/summary.txt: FORCE
 # -----------------------------------------------------------------------------
 
 # One block is laid out a run (PNR_BUILD). Each block has its layout config
-# and SDC in syn/. The units named below stay modules of their own from
-# synthesis to the routed netlist. The routed netlist is then proven against
-# the RTL in one job a unit, with the other units as boxes, and in one job
-# for the top's own logic with every unit as a box. A unit in PNR_ALONE lies
+# and SDC in syn/. The routed netlist is proven equal to the RTL in two
+# steps. The RTL is proven equal to the synthesized netlist in one job a
+# unit, with the other units as boxes, and in one job for the top's own logic
+# with every unit as a box. The synthesized netlist is then proven equal to
+# the routed netlist whole, register by register. A unit in PNR_ALONE lies
 # inside another unit and is proven from its own ports, with the parameters
 # given in PNR_PARAMS_<unit>. A unit in PNR_UNRESET has no reset of its own
 # and is compared from power-up.
@@ -261,11 +262,12 @@ PNR_ALONE_ecmp   :=
 PNR_UNRESET_ecmp :=
 
 # Wall budget of each equivalence job in seconds, with their own for the
-# delta buffer and its entry selection
+# delta buffer, its entry selection and the routed netlist
 PNR_BUDGET                 := 1200
 PNR_BUDGET_chn_delta_buf   := 2400
 PNR_BUDGET_chn_delta_offer := 900
 PNR_BUDGET_chn_delta_find  := 600
+PNR_BUDGET_routed          := 2400
 
 PNR_TOP     := $(PNR_TOP_$(PNR_BUILD))
 PNR_FILES   := $(PNR_FILES_$(PNR_BUILD))
@@ -298,7 +300,7 @@ pnr:
 	@test -f $(PNR_CONFIG) || { echo "pnr: no layout config $(PNR_CONFIG)"; exit 1; }
 	@test -f $(PNR_FILES) || { echo "pnr: no file list $(PNR_FILES)"; exit 1; }
 	@rm -rf $(PNR_DIR)
-	@$(MAKE) --no-print-directory -k -j2 pnr-steps
+	@$(MAKE) --no-print-directory -k -j3 pnr-steps
 	@echo "pnr: $(PNR_TOP) routed, sign-off figures met, routed netlist equal to the RTL, netlist runs clean"
 
 pnr-steps: $(PNR_STEPS)
@@ -323,17 +325,30 @@ $(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
 	@touch $@
 
 # -----------------------------------------------------------------------------
-# Routed equivalence, unit by unit
+# Equivalence chain
 # -----------------------------------------------------------------------------
 
 # Each job lists its verdict and wall time in check/JOB/result.txt, and
-# check/summary.txt gathers them. A job that does not end in a proof fails.
+# check/summary.txt gathers them, the routed job last. A job that does not
+# end in a proof fails. The unit jobs need only the synthesized netlist, so
+# they run beside the layout.
 equivalence_top_of = $(if $(filter $(1),$(PNR_ALONE)),$(1),$(PNR_TOP))
 equivalence_params = $(if $(filter $(1),$(PNR_ALONE)),$(PNR_PARAMS_$(1)),$(PNR_PARAMS))
 equivalence_mode   = $(if $(filter $(1),$(PNR_UNRESET)),settled,reset)
 
-$(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok)
-	@cat $(PNR_JOBS:%=$(PNR_DIR)/check/%/result.txt) | tee $(PNR_DIR)/check/summary.txt
+# $(1) job folder, $(2) job name, $(3) netlist; the exit code and wall time
+# go to result.txt
+define equivalence_result
+start=$$(date +%s); $(call equivalence_run,$(1)) > $(1)/equivalence.log 2>&1; \
+  code=$$?; took=$$(( $$(date +%s) - start )); \
+  printf '%-18s %-10s %6d s  %s\n' $(2) "exit $$code" $$took "$$(grep -c . $(3)) netlist lines" > $(1)/result.txt; \
+  if [ $$code -ne 0 ]; then tail -5 $(1)/equivalence.log; cat $(1)/result.txt; \
+    echo "pnr: $(2) not proven equal"; exit 1; fi
+endef
+
+$(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok) $(PNR_DIR)/check/routed.ok
+	@cat $(PNR_JOBS:%=$(PNR_DIR)/check/%/result.txt) $(PNR_DIR)/check/routed/result.txt \
+	  | tee $(PNR_DIR)/check/summary.txt
 	@touch $@
 
 $(PNR_DIR)/check/%/in/ref.v: $(PNR_DIR)/synth.ok
@@ -343,18 +358,25 @@ $(PNR_DIR)/check/%/in/ref.v: $(PNR_DIR)/synth.ok
 	  > $(PNR_DIR)/check/$*/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/$*/ref.log; echo "pnr: no reference for $*"; exit 1; }
 	@test -f $@.boxes || : > $@.boxes
 
-$(PNR_DIR)/check/%.ok: $(PNR_DIR)/layout.ok
-	@echo "pnr: routed $* against the RTL"
-	@$(PYTHON) scripts/unit_netlist.py --netlist $(ROUTED) --ref $(PNR_DIR)/check/$*/in/ref.v \
-	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/routed.v > $(PNR_DIR)/check/$*/cut.log
-	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/routed.v,$(SLOW_LIBS),$(call \
+# RTL against the synthesized netlist, one unit a job
+$(PNR_DIR)/check/%.ok: $(PNR_DIR)/check/%/in/ref.v
+	@echo "pnr: synthesized $* against the RTL"
+	@$(PYTHON) scripts/unit_netlist.py --netlist $(PNR_NETLIST) --ref $(PNR_DIR)/check/$*/in/ref.v \
+	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/synth.v > $(PNR_DIR)/check/$*/cut.log
+	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/synth.v,$(SLOW_LIBS),$(call \
 	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)))
-	@start=$$(date +%s); $(call equivalence_run,$(PNR_DIR)/check/$*) > $(PNR_DIR)/check/$*/equivalence.log 2>&1; \
-	  code=$$?; took=$$(( $$(date +%s) - start )); \
-	  printf '%-18s %-10s %6d s  %s\n' $* "exit $$code" $$took "$$(grep -c . $(PNR_DIR)/check/$*/in/routed.v) netlist lines" \
-	    > $(PNR_DIR)/check/$*/result.txt; \
-	  if [ $$code -ne 0 ]; then tail -5 $(PNR_DIR)/check/$*/equivalence.log; cat $(PNR_DIR)/check/$*/result.txt; \
-	    echo "pnr: routed $* not proven equal"; exit 1; fi
+	@$(call equivalence_result,$(PNR_DIR)/check/$*,$*,$(PNR_DIR)/check/$*/in/synth.v)
+	@touch $@
+
+# Synthesized against routed netlist, whole. The check's own folder must not
+# hold its inputs, so they are copied one folder below it.
+$(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
+	@echo "pnr: routed netlist against the synthesized one"
+	@mkdir -p $(PNR_DIR)/check/routed/in
+	@cp $(PNR_NETLIST) $(PNR_DIR)/check/routed/in/synth.v
+	@cp $(ROUTED) $(PNR_DIR)/check/routed/in/routed.v
+	@$(call equivalence_netlists_job,$(PNR_DIR)/check/routed/job.yaml,$(PNR_TOP),in/synth.v,in/routed.v,$(SLOW_LIBS),$(PNR_BUDGET_routed))
+	@$(call equivalence_result,$(PNR_DIR)/check/routed,routed,$(PNR_DIR)/check/routed/in/routed.v)
 	@touch $@
 
 # -----------------------------------------------------------------------------

@@ -35,11 +35,12 @@ export PLACE_DENSITY     = 0.55
 # Timing repair
 # -----------------------------------------------------------------------------
 
-# Hold is repaired with a margin, because detailed routing took up to 54 ps
-# of hold slack from the paths to the outputs at BC that were repaired to 30
-# ps after global routing (and up to 21 ps from inner paths).
+# Hold is repaired with a margin on global routes, because detailed routing
+# took up to 54 ps of hold slack from the output paths at BC (and up to 21 ps
+# from inner paths). An 80 ps margin broke setup inside the register block,
+# so the rest is repaired on the extracted wires after routing.
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN  = 80
+export HOLD_SLACK_MARGIN  = 30
 
 # Pin swapping rebuilds cones of logic that the equivalence check of the
 # routed netlist then has to find again, so it is left out.

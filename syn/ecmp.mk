@@ -13,6 +13,6 @@ export DESIGN_NICKNAME   = ecmp
 export SYN_DIR          := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export VERILOG_FILES     = $(SYNTH_NETLIST_FILES)
 export SDC_FILE          = $(SYN_DIR)chn_ecmp.sdc
-export OPENROAD_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 0
 
 include $(SYN_DIR)asap7.mk
