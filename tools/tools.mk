@@ -142,7 +142,8 @@ comma := ,
 # Synthesized against routed netlist. Layout adds buffers, resizes cells and
 # pads hold, but moves no register, so registers are paired one to one and
 # compared from any state (mode strict), which is stronger than the unit
-# jobs' claim from reset.
+# jobs' claim from reset. Both sides are gates, so the control rule holds
+# here and stays on.
 # $(1) job file, $(2) top, $(3) synthesized netlist relative to the job
 # folder, $(4) routed netlist relative to it, $(5) Liberty files,
 # $(6) wall budget in seconds
@@ -153,7 +154,7 @@ define equivalence_netlists_job
   echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach lib,$(5),'$(lib)'))]"; \
   echo "registers: paired"; \
   echo "clock: ['clk']"; \
-  echo "control_rule: off"; \
+  echo "control_rule: on"; \
   echo "threads: $(EQUIVALENCE_THREADS)"; \
   echo "budget_wall_s: $(6)" ) > $(1)
 endef
