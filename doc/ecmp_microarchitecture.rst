@@ -537,8 +537,9 @@ its region.
 
 ``chn_ecmp_regs`` decodes the address in the setup phase of an APB4 transfer
 and registers the read data, the target and the error. The access phase always
-completes in one cycle, with ``apb_pslverr`` from that register, and a write
-lands at its end. A write to GROUP_BASE, MAINT_SHARE or PORT_WEIGHT therefore
+completes in one cycle, with ``apb_pslverr`` from a register of its own that
+the setup phase loads, so no input reaches an output in the same cycle, and a
+write lands at its end. A write to GROUP_BASE, MAINT_SHARE or PORT_WEIGHT therefore
 takes effect from the next cycle. Reserved bits are dropped by a write, so a
 value above the field (GROUP_BASE 0x7C00, say) is judged on the field alone.
 The offsets 0x0078 and 0x007C past the last status code are unmapped.

@@ -224,6 +224,7 @@ module chn_ecmp_regs
   logic        [COUNTER_ID_W-1:0] acc_counter_q;
   logic        [ ECMP_PORT_W-1:0] acc_port_q;
   logic                           acc_error_q;
+  logic                           acc_pslverr_q;
   logic        [            31:0] acc_rdata_q;
   logic        [    MEMBER_W-1:0] acc_wdata_q;
   logic                           dec_error;
@@ -241,6 +242,17 @@ module chn_ecmp_regs
     end
   end
 
+  // Slave error is registered so that no input reaches an output in the same
+  // cycle. An errored access never waits, so it is high for exactly the access
+  // phase that follows the setup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_pslverr_q <= 1'b0;
+    end else begin
+      acc_pslverr_q <= apb_setup && dec_error;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (apb_setup) begin
       acc_config_q  <= dec_config;
@@ -254,7 +266,7 @@ module chn_ecmp_regs
   // The access phase completes in one cycle, and a write lands at its end. Ready
   // is held low while the core is in reset, so no transfer completes then.
   assign apb_pready  = rst_n;
-  assign apb_pslverr = apb_access && acc_error_q;
+  assign apb_pslverr = acc_pslverr_q;
   assign apb_prdata  = acc_rdata_q;
   assign write_fire  = apb_access && apb_pwrite && !acc_error_q;
 

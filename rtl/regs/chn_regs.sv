@@ -354,6 +354,7 @@ module chn_regs
 
   reg_target_e                 acc_target_q;
   logic                        acc_error_q;
+  logic                        acc_pslverr_q;
   logic        [         31:0] acc_rdata_q;
   logic        [    VRF_W-1:0] acc_vrf_q;
   logic        [POOL_ID_W-1:0] acc_pool_q;
@@ -376,6 +377,17 @@ module chn_regs
     end
   end
 
+  // Slave error is registered so that no input reaches an output in the same
+  // cycle. An errored access never waits, so it is high for exactly the access
+  // phase that follows the setup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_pslverr_q <= 1'b0;
+    end else begin
+      acc_pslverr_q <= apb_setup && dec_error;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (apb_setup) begin
       acc_rdata_q <= dec_error ? '0 : dec_rdata;
@@ -390,7 +402,7 @@ module chn_regs
   // against registers that are held in reset
   assign acc_nh_wait = acc_target_q == REG_NH_PORT_DATA && !nh_done;
   assign apb_pready  = rst_n && !acc_nh_wait;
-  assign apb_pslverr = apb_access && acc_error_q;
+  assign apb_pslverr = acc_pslverr_q;
   assign apb_prdata  = acc_target_q == REG_NH_PORT_DATA ? 32'(nh_rdata) : acc_rdata_q;
 
   // Writes land at the end of the access phase
