@@ -13,8 +13,8 @@ set setup_uncertainty 50
 set hold_uncertainty  10
 set clock_transition  20
 set clock_insertion   520
-set port_latency_early 250
-set port_latency_late  535
+set port_latency_early 215
+set port_latency_late  455
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
@@ -26,8 +26,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
-# virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners: 508 to 531 ps at WC and 255 to 353 ps at BC, as make
+# virtual clock whose source latency spans that tree's arrival at the clock
+# pins over both corners: 335 to 443 ps at WC and 226 to 277 ps at BC, as make
 # pnr measured it on this block. Source latency stays after the tree is built.
 # The early value launches inputs at hold and captures outputs at setup, the
 # late value launches inputs at setup and captures outputs at hold, so no
@@ -36,8 +36,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 #
 # One span serves both corners, so four checks are pessimistic by the other
 # corner's part of it. At WC, input hold and output setup are pessimistic by
-# up to 258 ps. At BC, output hold and input setup are pessimistic by up to
-# 182 ps. The other checks are within 5 ps of the measured tree. Registered
+# up to 120 ps. At BC, output hold and input setup are pessimistic by up to
+# 178 ps. The other checks are within 12 ps of the measured tree. Registered
 # ports pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
