@@ -8,12 +8,12 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-set clock_period      1667
-set setup_uncertainty 50
-set hold_uncertainty  10
-set clock_transition  20
-set clock_insertion   520
-set port_latency_early 215
+set clock_period       1667
+set setup_uncertainty  50
+set hold_uncertainty   10
+set clock_transition   20
+set clock_insertion    520
+set port_latency_early 195
 set port_latency_late  455
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -27,8 +27,10 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
 # virtual clock whose source latency spans that tree's arrival at the clock
-# pins over both corners: 335 to 443 ps at WC and 226 to 277 ps at BC, as make
-# pnr measured it on this block. Source latency stays after the tree is built.
+# pins over both corners: 335 to 443 ps at WC and 211 to 277 ps at BC over the
+# last two layout runs of this block (make pnr). Each end has 10 to 15 ps to
+# spare, because the tree moves by that much between runs. Source latency
+# stays after the tree is built.
 # The early value launches inputs at hold and captures outputs at setup, the
 # late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. The layout check fails if a
@@ -36,8 +38,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 #
 # One span serves both corners, so four checks are pessimistic by the other
 # corner's part of it. At WC, input hold and output setup are pessimistic by
-# up to 120 ps. At BC, output hold and input setup are pessimistic by up to
-# 178 ps. The other checks are within 12 ps of the measured tree. Registered
+# up to 140 ps. At BC, output hold and input setup are pessimistic by up to
+# 178 ps. The other checks are within 16 ps of the measured tree. Registered
 # ports pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]

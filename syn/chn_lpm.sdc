@@ -8,11 +8,11 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-set clock_period      1667
-set setup_uncertainty 50
-set hold_uncertainty  10
-set clock_transition  20
-set clock_insertion   550
+set clock_period       1667
+set setup_uncertainty  50
+set hold_uncertainty   10
+set clock_transition   20
+set clock_insertion    550
 set port_latency_early 250
 set port_latency_late  570
 

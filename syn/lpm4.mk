@@ -5,8 +5,9 @@
 # The netlist comes from the project's own synthesis (SYNTH_NETLIST_FILES on
 # the make command line). The reduced build has 2 VRFs and pools at 1/16:
 # NUM_VRF=2 LF1_WORDS=1024 C2_WORDS=1024 LF2_WORDS=2048 C3_WORDS=1024
-# LF3_WORDS=1024. The units stay modules of their own through the layout,
-# so that each routed unit can be proven equal to its RTL apart.
+# LF3_WORDS=1024. Synthesis keeps the units as modules of their own, so
+# that each can be proven equal to its RTL apart, and the router takes the
+# netlist flat.
 
 export PLATFORM          = asap7
 export DESIGN_NAME      ?= chn_lpm4_top
