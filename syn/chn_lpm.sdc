@@ -13,8 +13,8 @@ set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
 set clock_insertion    550
-set port_latency_early 250
-set port_latency_late  570
+set port_latency_early 240
+set port_latency_late  560
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
@@ -26,9 +26,11 @@ set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
-# virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners: 529 to 566 ps at WC and 255 to 353 ps at BC, as make
-# pnr measured it on the reduced lpm4. Source latency stays after the tree is built.
+# virtual clock whose source latency spans that tree's arrival at the clock
+# pins over both corners: 417 to 542 ps at WC and 260 to 326 ps at BC in the
+# last flat layout run of the reduced lpm4 (make pnr). Each end has about 18
+# ps to spare, because the tree moves by up to 15 ps between runs. Source latency
+# stays after the tree is built.
 # The early value launches inputs at hold and captures outputs at setup, the
 # late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. The layout check fails if a
@@ -36,8 +38,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 #
 # One span serves both corners, so four checks are pessimistic by the other
 # corner's part of it. At WC, input hold and output setup are pessimistic by
-# up to 279 ps. At BC, output hold and input setup are pessimistic by up to
-# 217 ps. The other checks are within 5 ps of the measured tree. Registered
+# up to 177 ps. At BC, output hold and input setup are pessimistic by up to
+# 234 ps. The other checks are within 20 ps of the measured tree. Registered
 # ports pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
