@@ -321,7 +321,7 @@ $(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok $(PNR_JOBS:%=$(PNR_DIR)/check/%/in/ref
 	@touch $@
 
 $(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
-	@$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow | tee $(PNR_DIR)/figures.txt
+	@$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow $(PNR_SDC) | tee $(PNR_DIR)/figures.txt
 	@touch $@
 
 # -----------------------------------------------------------------------------

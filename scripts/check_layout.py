@@ -4,6 +4,7 @@
 # =============================================================================
 
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -16,9 +17,27 @@ CHECKS = [
     ("6_report.json", "finish__timing__drv__hold_violation_count", "hold violations", lambda value: value == 0),
 ]
 
+CELL_KEYS = (
+    "finish__design__instance__count__stdcell",
+    "finish__design__instance__count__class:tap_cell",
+    "finish__design__instance__count__macros",
+)
 
-def corner_lines(work):
-    """Worst path of each group and the clock latency at each corner, as the layout flow reported them."""
+
+def port_latency(sdc):
+    """Early and late source latency of the port clock, from the SDC's own variables."""
+    values = dict(re.findall(r"^set\s+port_latency_(early|late)\s+([-\d.]+)", sdc.read_text(), re.M))
+    if set(values) != {"early", "late"}:
+        return None
+    return float(values["early"]), float(values["late"])
+
+
+def corner_lines(work, span):
+    """Worst path of each group and the clock latency at each corner, as the layout flow reported them.
+
+    The routed tree must arrive within the port clock's span at every corner,
+    or the port checks of that corner may be optimistic.
+    """
     reports = sorted(work.glob("reports/*/*/base/6_corners.rpt"))
     if len(reports) != 1:
         print(f"FAIL corner report: no 6_corners.rpt under {work}/reports")
@@ -27,6 +46,8 @@ def corner_lines(work):
     group = None
     latency = None
     found = 0
+    failed = 0
+    trees = 0
     for line in reports[0].read_text().splitlines():
         words = line.split()
         if line.startswith("corner "):
@@ -36,19 +57,28 @@ def corner_lines(work):
         elif line.startswith("rise -> rise"):
             latency = "rise"
         elif latency == "rise" and line.strip().endswith(" latency") and len(words) == 3:
-            print(f"INFO corner {corner} clock latency: {words[0]} to {words[1]} ps")
+            soonest, last = float(words[0]), float(words[1])
+            inside = span[0] <= soonest and last <= span[1]
+            failed += not inside
+            trees += 1
+            print(f"{'PASS' if inside else 'FAIL'} corner {corner} clock latency: {words[0]} to {words[1]} ps, "
+                  f"port clock span {span[0]:g} to {span[1]:g} ps")
             latency = None
         elif words and words[-1] in ("(MET)", "(VIOLATED)"):
             print(f"INFO corner {corner} {group}: slack {words[-2]} ps at {words[0]}")
             found += 1
-    if corner is None or found == 0:
-        print(f"FAIL corner report: no corner or path in {reports[0]}")
+    if corner is None or found == 0 or trees == 0:
+        print(f"FAIL corner report: no corner, path or clock latency in {reports[0]}")
         return 1
-    return 0
+    return failed
 
 
 def main():
     work = Path(sys.argv[1])
+    span = port_latency(Path(sys.argv[2]))
+    if span is None:
+        print(f"check_layout: no port_latency_early and port_latency_late in {sys.argv[2]}")
+        return 1
     logs = sorted(work.glob("logs/*/*/base"))
     if len(logs) != 1:
         print(f"check_layout: expected one log folder under {work}/logs, found {len(logs)}")
@@ -63,7 +93,16 @@ def main():
     else:
         print(f"PASS routed netlist: {routed[0]}")
 
-    failed += corner_lines(work)
+    failed += corner_lines(work, span)
+
+    report = logs[0] / "6_report.json"
+    metrics = json.loads(report.read_text()) if report.is_file() else {}
+    cells = [metrics.get(key) for key in CELL_KEYS]
+    if None in cells:
+        print(f"FAIL cell count: {', '.join(CELL_KEYS)} missing from {report}")
+        failed += 1
+    else:
+        print(f"INFO routed cells without fill and taps: {cells[0] - cells[1]}, macros {cells[2]}")
 
     for file_name, key, label, accept in CHECKS:
         path = logs[0] / file_name
