@@ -312,9 +312,9 @@ $(PNR_DIR)/synth.ok:
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -40 $(PNR_DIR)/synth/synth.log; echo "pnr: synthesis fails"; exit 1; }
 	@touch $@
 
-# The references are written from the RTL that was synthesized, before the
-# layout, so that an edit of the sources during a run cannot reach them
-$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok $(PNR_JOBS:%=$(PNR_DIR)/check/%/in/ref.v)
+# The layout is the longest step, so it takes the first job slot after
+# synthesis, and the equivalence jobs and netlist simulations share the rest
+$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
 	@echo "pnr: floorplan to routing"
 	@$(call layout_flow,$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP),finish) > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "pnr: the layout flow fails"; exit 1; }
