@@ -35,8 +35,8 @@ def port_latency(sdc):
 def corner_lines(work, span):
     """Worst path of each group and the clock latency at each corner, as the layout flow reported them.
 
-    The routed tree must arrive within the port clock's span at every corner,
-    or the port checks of that corner may be optimistic.
+    The routed tree must reach every flop within the port clock's span, at
+    both corners, or some port checks may be optimistic.
     """
     reports = sorted(work.glob("reports/*/*/base/6_corners.rpt"))
     if len(reports) != 1:
@@ -57,18 +57,20 @@ def corner_lines(work, span):
         elif line.startswith("rise -> rise"):
             latency = "rise"
         elif latency == "rise" and line.strip().endswith(" latency") and len(words) == 3:
-            soonest, last = float(words[0]), float(words[1])
+            print(f"INFO corner {corner} clock latency, macros included: {words[0]} to {words[1]} ps")
+            latency = None
+        elif line.startswith("flop clock arrival ") and len(words) == 5:
+            soonest, last = float(words[3]), float(words[4])
             inside = span[0] <= soonest and last <= span[1]
             failed += not inside
             trees += 1
-            print(f"{'PASS' if inside else 'FAIL'} corner {corner} clock latency: {words[0]} to {words[1]} ps, "
+            print(f"{'PASS' if inside else 'FAIL'} flop clock arrival over both corners: {words[3]} to {words[4]} ps, "
                   f"port clock span {span[0]:g} to {span[1]:g} ps")
-            latency = None
         elif words and words[-1] in ("(MET)", "(VIOLATED)"):
             print(f"INFO corner {corner} {group}: slack {words[-2]} ps at {words[0]}")
             found += 1
     if corner is None or found == 0 or trees == 0:
-        print(f"FAIL corner report: no corner, path or clock latency in {reports[0]}")
+        print(f"FAIL corner report: no corner, path or flop clock arrival in {reports[0]}")
         return 1
     return failed
 

@@ -12,35 +12,35 @@ set clock_period       1667
 set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
-set clock_insertion    520
+set clock_insertion    425
 set port_latency_early 195
 set port_latency_late  455
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with the insertion delay that
-# the tree gives it, so the port paths are timed before the tree as after it.
-# The propagated clock replaces this latency once the tree is in.
+# Until the clock tree is built, clk arrives with the latest insertion delay
+# that the tree gives it at WC, so the port paths are timed before the tree
+# much as after it. The propagated clock replaces this latency once the tree
+# is in.
 set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
-# virtual clock whose source latency spans that tree's arrival at the clock
-# pins over both corners: 335 to 443 ps at WC and 211 to 277 ps at BC over the
-# last two layout runs of this block (make pnr). Each end has 10 to 15 ps to
-# spare, because the tree moves by that much between runs. Source latency
-# stays after the tree is built.
-# The early value launches inputs at hold and captures outputs at setup, the
-# late value launches inputs at setup and captures outputs at hold, so no
-# port check is optimistic at either corner. The layout check fails if a
-# routed tree leaves this span.
+# virtual clock whose source latency spans that tree's arrival at the flops
+# over both corners. make pnr measured 364 to 424 ps at WC and 211 to 261 ps
+# at BC on this block. Each end keeps 16 ps or more to spare, because the
+# tree moves between layout runs, and the layout check fails if a routed
+# tree leaves the span. Source latency stays after the tree is built.
 #
-# One span serves both corners, so four checks are pessimistic by the other
-# corner's part of it. At WC, input hold and output setup are pessimistic by
-# up to 140 ps. At BC, output hold and input setup are pessimistic by up to
-# 178 ps. The other checks are within 16 ps of the measured tree. Registered
-# ports pay for this in hold padding.
+# The early value launches inputs at hold and captures outputs at setup, and
+# the late value launches inputs at setup and captures outputs at hold, so no
+# port check is optimistic at either corner. One span serves both corners,
+# so four checks are pessimistic by the other corner's part of it. At WC,
+# input hold and output setup are pessimistic by up to 169 ps. At BC,
+# output hold and input setup are pessimistic by up to 194 ps. The other
+# four checks are within 32 ps of the measured tree. Registered ports
+# pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]
