@@ -351,6 +351,9 @@ $(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok) $(PNR_DIR)/check/
 	  | tee $(PNR_DIR)/check/summary.txt
 	@touch $@
 
+# The references are kept with the jobs that read them
+.SECONDARY: $(PNR_JOBS:%=$(PNR_DIR)/check/%/in/ref.v)
+
 $(PNR_DIR)/check/%/in/ref.v: $(PNR_DIR)/synth.ok
 	@mkdir -p $(@D)
 	@$(call synth_reference,$(call equivalence_top_of,$*),$@,$(PNR_FILES),$(call \

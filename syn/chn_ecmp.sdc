@@ -12,17 +12,18 @@ set clock_period       1667
 set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
-set clock_insertion    425
+set clock_insertion    520
 set port_latency_early 195
 set port_latency_late  455
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with the latest insertion delay
+# Until the clock tree is built, clk arrives with about the insertion delay
 # that the tree gives it at WC, so the port paths are timed before the tree
 # much as after it. The propagated clock replaces this latency once the tree
-# is in.
+# is in. A lower value here gave a deeper tree in one run, which left the
+# port clock's span below.
 set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock. The flop beyond every port sits on a clock tree like this

@@ -12,24 +12,25 @@ set clock_period       1667
 set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
-set clock_insertion    500
-set port_latency_early 225
-set port_latency_late  540
+set clock_insertion    550
+set port_latency_early 230
+set port_latency_late  560
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with the latest insertion delay
+# Until the clock tree is built, clk arrives with about the insertion delay
 # that the tree gives it at WC, so the port paths are timed before the tree
 # much as after it. The propagated clock replaces this latency once the tree
-# is in.
+# is in. A lower value here gave a deeper tree in one run, which left the
+# port clock's span below.
 set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
 # virtual clock whose source latency spans that tree's arrival at the flops
 # over both corners. make pnr measured 411 to 498 ps at WC and 240 to 297 ps
-# at BC on the reduced lpm4. Each end keeps 15 ps or more to spare, because the
+# at BC on the reduced lpm4. Each end keeps 10 ps or more to spare, because the
 # tree moves between layout runs, and the layout check fails if a routed
 # tree leaves the span. Source latency stays after the tree is built.
 #
@@ -37,9 +38,9 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
 # so four checks are pessimistic by the other corner's part of it. At WC,
-# input hold and output setup are pessimistic by up to 186 ps. At BC,
-# output hold and input setup are pessimistic by up to 243 ps. The other
-# four checks are within 42 ps of the measured tree. Registered ports
+# input hold and output setup are pessimistic by up to 181 ps. At BC,
+# output hold and input setup are pessimistic by up to 263 ps. The other
+# four checks are within 62 ps of the measured tree. Registered ports
 # pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
