@@ -13,7 +13,7 @@ set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
 set clock_insertion    550
-set port_latency_early 230
+set port_latency_early 205
 set port_latency_late  560
 
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -29,8 +29,8 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
 # virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners. make pnr measured 411 to 498 ps at WC and 240 to 297 ps
-# at BC on the reduced lpm4. Each end keeps 10 ps or more to spare, because the
+# over both corners. make pnr measured 352 to 470 ps at WC and 214 to 292 ps
+# at BC on the reduced lpm4. Each end keeps 9 ps or more to spare, because the
 # tree moves between layout runs, and the layout check fails if a routed
 # tree leaves the span. Source latency stays after the tree is built.
 #
@@ -38,9 +38,9 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
 # so four checks are pessimistic by the other corner's part of it. At WC,
-# input hold and output setup are pessimistic by up to 181 ps. At BC,
-# output hold and input setup are pessimistic by up to 263 ps. The other
-# four checks are within 62 ps of the measured tree. Registered ports
+# input hold and output setup are pessimistic by up to 147 ps. At BC,
+# output hold and input setup are pessimistic by up to 268 ps. The other
+# four checks are within 90 ps of the measured tree. Registered ports
 # pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
