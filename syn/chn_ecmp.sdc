@@ -8,30 +8,43 @@
 # Clock
 # -----------------------------------------------------------------------------
 
-set clock_period      1667
-set setup_uncertainty 50
-set hold_uncertainty  10
-set clock_transition  20
-set clock_insertion   520
+set clock_period       1667
+set setup_uncertainty  50
+set hold_uncertainty   10
+set clock_transition   20
+set clock_insertion    520
+set port_latency_early 195
+set port_latency_late  455
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with the insertion delay that
-# the tree gives it, so the port paths are timed before the tree as after it.
-# The propagated clock replaces this latency once the tree is in.
+# Until the clock tree is built, clk arrives with about the insertion delay
+# that the tree gives it at WC, so the port paths are timed before the tree
+# much as after it. The propagated clock replaces this latency once the tree
+# is in. A lower value here gave a deeper tree in one run, which left the
+# port clock's span below.
 set_clock_latency $clock_insertion [get_clocks clk]
 
-# Port clock. The flop beyond every port sits on the same clock tree as this
-# block's flops, so the port delays, minimum and maximum, are referenced to a
-# virtual clock that arrives with the insertion delay of this block's tree.
-# It is set as source latency, which stays after the tree is built. This
-# takes away the setup credit that the late capture clock would otherwise
-# give the inputs, and lets the minimum input delay meet the late capture
-# clock at hold. The insertion delay is the slow corner's, as make pnr
-# measured it on this block (508 to 531 ps to the flops).
+# Port clock. The flop beyond every port sits on a clock tree like this
+# block's, so the port delays, minimum and maximum, are referenced to a
+# virtual clock whose source latency spans that tree's arrival at the flops
+# over both corners. make pnr measured 364 to 424 ps at WC and 211 to 261 ps
+# at BC on this block. Each end keeps 16 ps or more to spare, because the
+# tree moves between layout runs, and the layout check fails if a routed
+# tree leaves the span. Source latency stays after the tree is built.
+#
+# The early value launches inputs at hold and captures outputs at setup, and
+# the late value launches inputs at setup and captures outputs at hold, so no
+# port check is optimistic at either corner. One span serves both corners,
+# so four checks are pessimistic by the other corner's part of it. At WC,
+# input hold and output setup are pessimistic by up to 169 ps. At BC,
+# output hold and input setup are pessimistic by up to 194 ps. The other
+# four checks are within 32 ps of the measured tree. Registered ports
+# pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
-set_clock_latency -source $clock_insertion [get_clocks clk_port]
+set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
+set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]
 
 # Hold compares an edge with itself, so cycle-to-cycle jitter drops out of it,
 # and after the clock tree the propagated clock gives the skew. The hold
