@@ -15,6 +15,7 @@ from chn_routes6 import ADDR_BITS, Churn, enterprise_mix, mask, route_addresses 
 SEEDS = {
     "order": 0x6EED0811,
     "lookups": 0x6EED0812,
+    "burst": 0x6EED0813,
 }
 
 OPCODE_ADD = 1
@@ -23,6 +24,11 @@ OPCODE_DELETE = 3
 
 # Shares of the lookup sample
 ROUTE_EDGE_SHARE = 0.5
+
+# Burst after the churn: a long entry of VRF 0, then a short entry in every VRF
+NUM_VRF = 16
+BURST_LONG = (0, 3, 1 << 125)
+BURST_SHORT_LENGTH = 52
 
 
 def command(opcode, seq, vrf, length, prefix, nh=0, fallback=None):
@@ -62,6 +68,32 @@ def churn_commands(loaded, plans, count):
         else:
             del live[key]
             words.append(command(OPCODE_DELETE, seq, vrf, length, prefix, fallback=fallback_of(live, *key)))
+    return words
+
+
+def burst_commands(live):
+    """The long entry, then per VRF a /52 over the most longer routes of the table.
+
+    The /3 spans every aggregate of VRF 0, so each of its steps rewrites covers.
+    Each /52 sits above /56 buildings and /64 subnets, whose covers it rewrites.
+    """
+    generator = random.Random(SEEDS["burst"])
+    vrf, length, prefix = BURST_LONG
+    if (vrf, length, prefix) in live:
+        sys.exit("lpm6_gen: the burst's long entry is already in the table")
+    words = [add_command(0, vrf, length, prefix, generator.randrange(1, 1 << 14))]
+    for vrf in range(NUM_VRF):
+        below = Counter(
+            prefix & mask(BURST_SHORT_LENGTH)
+            for key_vrf, length, prefix in live
+            if key_vrf == vrf and length > BURST_SHORT_LENGTH
+        )
+        blocks = [block for block in sorted(below) if (vrf, BURST_SHORT_LENGTH, block) not in live]
+        if not blocks:
+            sys.exit(f"lpm6_gen: VRF {vrf} has no route below a /{BURST_SHORT_LENGTH}")
+        block = max(blocks, key=lambda key: below[key])
+        nh = generator.randrange(1, 1 << 14)
+        words.append(add_command(len(words), vrf, BURST_SHORT_LENGTH, block, nh))
     return words
 
 
@@ -133,6 +165,11 @@ def main():
 
     with open(args.out / "churn.hex", "w") as stream:
         for word in churn_commands(loaded, plans, args.churn):
+            stream.write(f"{word:064x}\n")
+
+    # The churn leaves the table changed, so the burst is placed by the loaded routes alone
+    with open(args.out / "burst.hex", "w") as stream:
+        for word in burst_commands(loaded):
             stream.write(f"{word:064x}\n")
 
     vrfs = Counter(vrf for vrf, _, _ in keys)

@@ -28,6 +28,14 @@ UPDATE_LIMIT = 16000
 UPDATE_LENGTHS = (33, 128)
 LOOKUP_SHARE = 7 / 8
 LENGTH_GROUPS = ((0, 0), (1, 32), (33, 64), (65, 127), (128, 128))
+
+# Update-time formula of the interface specification at MERGE_SHARE 8: one
+# step, a merge for each short entry ahead and the entry's own, and the return
+# of a reserve page when the step borrows one
+STEP_CYCLES = 1300
+SHORT_MERGE_CYCLES = 3550
+STEP_RETURN_CYCLES = 490
+BURST_SHORT = 16
 OPCODES = {1: "add", 2: "modify", 3: "delete"}
 
 
@@ -49,6 +57,40 @@ def decode(line):
     }
 
 
+class Phase:
+    """Statuses, retirements and lookup ports of the churn or the burst."""
+
+    def __init__(self):
+        self.start = None
+        self.skipped = False
+        self.statuses = []
+        self.retired = {}
+        self.unretired = []
+        self.ports = {}
+        self.end = None
+
+    def parse(self, kind, values):
+        if kind == "start":
+            self.start = tuple(int(value) for value in values[:3])
+        elif kind == "skipped":
+            self.skipped = True
+        elif kind == "status":
+            self.statuses.append(tuple(int(value) for value in values[:5]))
+        elif kind == "retire":
+            command, length, took = (int(value) for value in values[:3])
+            if command in self.retired:
+                raise ValueError("retired twice")
+            self.retired[command] = (length, took)
+        elif kind == "unretired":
+            self.unretired.append((int(values[0]), int(values[1])))
+        elif kind == "port":
+            self.ports[int(values[0])] = tuple(int(value) for value in values[1:4])
+        elif kind == "end":
+            self.end = tuple(int(value) for value in values[:3])
+        else:
+            raise ValueError(kind)
+
+
 class Results:
     def __init__(self, path):
         self.problems = []
@@ -68,13 +110,8 @@ class Results:
         self.watchdog = None
         self.stopped = None
         self.ended = False
-        self.churn_start = None
-        self.churn_skipped = False
-        self.churn_statuses = []
-        self.churn_retired = {}
-        self.churn_unretired = []
-        self.churn_ports = {}
-        self.churn_end = None
+        self.churn = Phase()
+        self.burst = Phase()
         if not path.is_file():
             self.problems.append(f"no results file {path}")
             return
@@ -123,23 +160,9 @@ class Results:
             self.stopped = int(values[0])
         elif kind == "end":
             self.ended = True
-        elif kind == "churn_start":
-            self.churn_start = tuple(int(value) for value in values[:2])
-        elif kind == "churn_skipped":
-            self.churn_skipped = True
-        elif kind == "churn_status":
-            self.churn_statuses.append(tuple(int(value) for value in values[:4]))
-        elif kind == "churn_retire":
-            command, length, took = (int(value) for value in values[:3])
-            if command in self.churn_retired:
-                raise ValueError("retired twice")
-            self.churn_retired[command] = (length, took)
-        elif kind == "churn_unretired":
-            self.churn_unretired.append((int(values[0]), int(values[1])))
-        elif kind == "churn_port":
-            self.churn_ports[int(values[0])] = tuple(int(value) for value in values[1:4])
-        elif kind == "churn_end":
-            self.churn_end = tuple(int(value) for value in values[:3])
+        elif kind.partition("_")[0] in ("churn", "burst"):
+            phase, _, item = kind.partition("_")
+            getattr(self, phase).parse(item, values)
         else:
             raise ValueError(kind)
 
@@ -168,29 +191,52 @@ def expected_results(arguments, routes, refused):
     }
 
 
+def phase_unfinished(lines, phase, name, failures):
+    """Why the churn or the burst has no figures, or None."""
+    if phase.skipped:
+        failures.append(f"the {name} was skipped, because the delta buffer did not drain")
+        lines.append(f"The {name} was skipped, because the delta buffer did not drain.")
+        return "skipped"
+    if phase.start is None or phase.end is None:
+        failures.append(f"the {name} did not finish")
+        lines.append(f"The {name} did not finish.")
+        return "not finished"
+    return None
+
+
+def phase_lookups(phase, name, cycles, failures):
+    """Lookups transferred, stalled port cycles and the lookup share of the churn or the burst."""
+    accepted = sum(value[0] for value in phase.ports.values())
+    stalls = sum(value[2] for value in phase.ports.values())
+    if len(phase.ports) != NUM_PORTS:
+        failures.append(f"the {name} lookups were not reported for every port")
+    for port, (port_accepted, returned, _) in sorted(phase.ports.items()):
+        if returned != port_accepted:
+            failures.append(f"port {port} returned {returned} of {port_accepted} {name} lookups")
+    share = accepted / cycles if cycles else 0.0
+    if share < LOOKUP_SHARE:
+        failures.append(f"lookups took {share:.4f} of the slots during the {name}")
+    return accepted, stalls, share
+
+
 def churn_section(lines, results, arguments, failures):
     """Refusals, retire times and lookup slots of the churn."""
     if not arguments.churn:
         lines.append("The run had no churn.")
         return ""
-    if results.churn_skipped:
-        failures.append("the churn was skipped, because the delta buffer did not drain after the load")
-        lines.append("The churn was skipped, because the delta buffer did not drain after the load.")
-        return "skipped"
-    if results.churn_start is None or results.churn_end is None:
-        failures.append("the churn did not finish")
-        lines.append("The churn did not finish.")
-        return "not finished"
+    unfinished = phase_unfinished(lines, results.churn, "churn", failures)
+    if unfinished:
+        return unfinished
 
-    sent, refused, cycles = results.churn_end
-    statuses = results.churn_statuses
+    sent, refused, cycles = results.churn.end
+    statuses = results.churn.statuses
     committed = [status for status in statuses if status[3] == 0]
     if len(committed) != arguments.churn:
         failures.append(f"{len(committed)} of {arguments.churn} churn commands committed")
     if refused:
         failures.append(f"{refused} churn commands refused")
-    if results.churn_unretired:
-        failures.append(f"{len(results.churn_unretired)} churn entries never retired")
+    if results.churn.unretired:
+        failures.append(f"{len(results.churn.unretired)} churn entries never retired")
     lines.append(
         f"After the load, {arguments.churn} commands of the IPv6 churn mix were sent one every "
         f"{arguments.period} cycles while every lookup port held its valid asserted. A refused command was "
@@ -204,7 +250,7 @@ def churn_section(lines, results, arguments, failures):
     rows = []
     worst_target = None
     for shortest, longest in LENGTH_GROUPS:
-        times = [took for length, took in results.churn_retired.values() if shortest <= length <= longest]
+        times = [took for length, took in results.churn.retired.values() if shortest <= length <= longest]
         count = sum(number for (opcode, length), number in kinds.items() if shortest <= length <= longest)
         name = f"/{shortest}" if shortest == longest else f"/{shortest} to /{longest}"
         worst = max(times, default=None)
@@ -216,16 +262,7 @@ def churn_section(lines, results, arguments, failures):
         failures.append(f"a churn entry of /33 to /128 retired {worst_target} cycles after its commit")
     by_opcode = Counter(OPCODES.get(status[1], status[1]) for status in committed)
 
-    accepted = sum(value[0] for value in results.churn_ports.values())
-    stalls = sum(value[2] for value in results.churn_ports.values())
-    if len(results.churn_ports) != NUM_PORTS:
-        failures.append("the churn lookups were not reported for every port")
-    for port, (port_accepted, returned, _) in sorted(results.churn_ports.items()):
-        if returned != port_accepted:
-            failures.append(f"port {port} returned {returned} of {port_accepted} churn lookups")
-    share = accepted / cycles if cycles else 0.0
-    if share < LOOKUP_SHARE:
-        failures.append(f"lookups took {share:.4f} of the slots during the churn")
+    accepted, stalls, share = phase_lookups(results.churn, "churn", cycles, failures)
     lines.append("")
     lines.append(
         f"The ports transferred {accepted} lookups in the {cycles} cycles of the churn, {share:.4f} a cycle, with "
@@ -238,6 +275,81 @@ def churn_section(lines, results, arguments, failures):
         f"for /33 to /128, lookup share {share:.4f}"
     )
     return text
+
+
+def burst_section(lines, results, failures):
+    """Retire times of the short entries committed behind a step of the long entry."""
+    bound = STEP_CYCLES + BURST_SHORT * SHORT_MERGE_CYCLES
+    unfinished = phase_unfinished(lines, results.burst, "burst", failures)
+    if unfinished:
+        return unfinished
+
+    count, wait, _ = results.burst.start
+    answered, refused, cycles = results.burst.end
+    if count != BURST_SHORT + 1 or answered != count:
+        failures.append(f"the burst answered {answered} of {count} commands, not {BURST_SHORT + 1}")
+    if refused:
+        failures.append(f"{refused} burst commands refused")
+    if results.burst.unretired:
+        failures.append(f"{len(results.burst.unretired)} burst entries never retired")
+    statuses = {status[0]: status[1:] for status in results.burst.statuses}
+    if len(statuses) != len(results.burst.statuses):
+        failures.append("a burst command was answered twice")
+    long_status = statuses.get(0)
+    lines.append(
+        f"After the churn, a /{long_status[1] if long_status else '?'} of VRF 0 was committed alone and merged in "
+        f"group steps. {wait} cycles after its commit a /52 of each of the {BURST_SHORT} VRFs was sent back to "
+        "back, each above the most /56 and /64 routes of its VRF, while every lookup port held its valid "
+        "asserted. Retire times run from the status cycle to the cycle the delta buffer retired the entry. "
+        "Entries ahead of a short entry are the other short entries that retired between its commit and its "
+        "own retirement."
+    )
+    lines.append("")
+    rows = []
+    worst = None
+    for index in range(1, BURST_SHORT + 1):
+        status = statuses.get(index)
+        retired = results.burst.retired.get(index)
+        if status is None or retired is None:
+            rows.append((index, status[0] if status else "-", "-", "-", "-"))
+            continue
+        vrf, _, _, commit = status
+        finish = commit + retired[1]
+        ahead = sum(
+            1
+            for other, (_, took) in results.burst.retired.items()
+            if other not in (0, index)
+            and other in statuses
+            and commit < statuses[other][3] + took < finish
+        )
+        rows.append((index, vrf, commit, retired[1], ahead))
+        if worst is None or retired[1] > worst[0]:
+            worst = (retired[1], ahead, vrf)
+    lines.append("The table gives each short entry's commit cycle, retire time and the entries ahead of it.")
+    lines.append("")
+    lines += table_text(("Seq", "VRF", "Commit cycle", "Retire cycles", "Ahead"), rows)
+    if worst is None:
+        failures.append("no short entry of the burst retired")
+        return "no short entry retired"
+    if worst[0] > bound + STEP_RETURN_CYCLES:
+        failures.append(f"a short entry of the burst retired {worst[0]} cycles after its commit, over {bound}")
+
+    accepted, _, share = phase_lookups(results.burst, "burst", cycles, failures)
+    long_retired = results.burst.retired.get(0)
+    lines.append("")
+    lines.append(
+        f"The worst short entry (VRF {worst[2]}) retired {worst[0]} cycles after its commit with {worst[1]} "
+        f"entries ahead. The formula of the interface specification bounds a short entry behind one step with "
+        f"{BURST_SHORT - 1} short entries ahead by {STEP_CYCLES} + {BURST_SHORT} x {SHORT_MERGE_CYCLES} = "
+        f"{bound} cycles, or {bound + STEP_RETURN_CYCLES} when the step borrows a reserve page. The update figure "
+        f"is {UPDATE_LIMIT} cycles. The long entry retired "
+        f"{long_retired[1] if long_retired else '-'} cycles after its commit. The ports transferred {accepted} "
+        f"lookups in the {cycles} cycles of the burst, {share:.4f} a cycle."
+    )
+    return (
+        f"worst short entry {worst[0]} cycles with {worst[1]} ahead (bound {bound}, figure {UPDATE_LIMIT}), "
+        f"lookup share {share:.4f}"
+    )
 
 
 def main():
@@ -379,6 +491,11 @@ def main():
             short.append((pool_name(pool), pages, owned, free))
         rows.append((pool_name(pool), pages, owned, held, free, f"{100 * fill:.1f} %", verdict))
     lines += table_text(("Pool", "Pages", "Owned", "Held", "Free", "Fill", "Verdict"), rows)
+    lines.append("")
+    lines.append(
+        f"{len(results.retried)} commands of the load were answered full while other holds were pending "
+        f"({results.retries} full answers in all) and were sent again."
+    )
     if short:
         failures.append(f"{len(short)} pools keep less than a quarter free: {', '.join(name for name, *_ in short)}")
         lines.append("")
@@ -464,8 +581,12 @@ def main():
     section(lines, "4. Sustained churn")
     churn_line = churn_section(lines, results, arguments, failures)
 
+    # Burst
+    section(lines, "5. Burst behind a long entry")
+    burst_line = burst_section(lines, results, failures)
+
     # Log errors
-    section(lines, "5. Errors in the log")
+    section(lines, "6. Errors in the log")
     if not arguments.checkers:
         lines.append("The bound checkers were not compiled into this run. The RAM model's read check was.")
     if errors:
@@ -476,13 +597,17 @@ def main():
         lines.append("The simulation log holds no error line.")
 
     # Verdict
-    section(lines, "6. Verdict")
+    section(lines, "7. Verdict")
     if results.ended and statuses[0] == count and not results.refused and not short:
-        lines.append(f"All {count} prefixes fit the default pools with a quarter of every pool free.")
+        lines.append(
+            f"All {count} prefixes fit the default pools with a quarter of every pool free. "
+            f"{len(results.retried)} commands were answered full while other holds were pending and went again."
+        )
     else:
         lines.append(f"The run does not show that the {len(routes)} prefixes fit the default pools.")
     if churn_line:
         lines += ["", f"Sustained churn: {churn_line}"]
+    lines += ["", f"Burst: {burst_line}"]
     if failures:
         lines += ["", "The run failed these checks:", ""]
         lines += [f"* {failure}" for failure in failures]
@@ -494,6 +619,7 @@ def main():
     print(f"capacity: report in {arguments.out}")
     if churn_line:
         print(f"capacity: churn {churn_line}")
+    print(f"capacity: burst {burst_line}")
     for failure in failures:
         print(f"capacity: {failure}")
     sys.exit(1 if failures else 0)

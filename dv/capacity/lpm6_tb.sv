@@ -23,6 +23,7 @@ module tb;
   localparam int unsigned ALONE_AFTER = 8;
   localparam int unsigned RETRY_WAIT = 256;
   localparam int unsigned LISTED_REFUSALS = 20;
+  localparam int unsigned BURST_COUNT = 17;
 
   // ---------------------------------------------------------------------------
   // Register offsets
@@ -157,6 +158,13 @@ module tb;
     if (condition) passed++;
     else fail(message);
   endtask
+
+  // A file in the folder of another
+  function automatic string sibling_file(input string path, input string name);
+    for (int position = path.len() - 1; position >= 0; position--)
+    if (path[position] == "/") return {path.substr(0, position), name};
+    return name;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Cycle count and watchdog
@@ -461,12 +469,43 @@ module tb;
   longint              churn_stalls         [NUM_PORTS];
   pending_t            churn_pending        [        $];
 
+  logic        [255:0] burst                [BURST_COUNT];
+  string               burst_file;
+  int unsigned         burst_wait;
+  longint              burst_drain_cycles;
+  bit                  bursting = 1'b0;
+  int unsigned         burst_answered = 0;
+  int unsigned         burst_refused = 0;
+  longint              burst_commit         [BURST_COUNT];
+
   // The statuses of the churn come one at a time, so the seq needs no table
   always @(posedge clk) begin
     if (churning && sts_tvalid) begin
       churn_code    <= sts_tdata[18:16] > 3'd3 ? 3'd3 : sts_tdata[18:16];
       churn_waiting <= 1'b0;
       last_progress <= cycle;
+    end
+  end
+
+  // The burst's commands go back to back, so its statuses are matched by seq
+  always @(posedge clk) begin
+    automatic int unsigned index;
+    if (bursting && sts_tvalid) begin
+      index = sts_tdata[15:0];
+      if (index >= BURST_COUNT || burst_commit[index] >= 0) begin
+        fail($sformatf("burst status for seq %0d that has no command outstanding", index));
+      end else begin
+        burst_commit[index] = cycle;
+        burst_answered++;
+        $fdisplay(results, "burst_status %0d %0d %0d %0d %0d", index, burst[index][7:4], burst[index][15:8],
+                  sts_tdata[18:16], cycle);
+        if (sts_tdata[18:16] == 3'd0) begin
+          churn_pending.push_back(pending_t'{index, burst[index][7:4], burst[index][15:8], burst[index][255:128],
+                                             cycle});
+        end else begin
+          burst_refused++;
+        end
+      end
     end
   end
 
@@ -484,8 +523,8 @@ module tb;
       for (int position = churn_pending.size() - 1; position >= 0; position--) begin
         if (churn_pending[position].vrf == vrf && churn_pending[position].prefix == prefix &&
             churn_pending[position].length == length) begin
-          $fdisplay(results, "churn_retire %0d %0d %0d", churn_pending[position].command, length,
-                    cycle - 1 - churn_pending[position].commit);
+          $fdisplay(results, "%s %0d %0d %0d", bursting ? "burst_retire" : "churn_retire",
+                    churn_pending[position].command, length, cycle - 1 - churn_pending[position].commit);
           churn_pending.delete(position);
         end
       end
@@ -520,14 +559,13 @@ module tb;
     end
   endtask
 
-  // A refused command goes again in the next period in place of a new one, because the fallbacks
-  // of the later deletes count on it
-  task automatic run_churn();
-    longint slot_start;
-    longint begin_cycle;
-    longint drain_start;
-    int unsigned index = 0;
-
+  // Lookups reach every stage before the first command
+  task automatic start_phase_lookups();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      churn_accepted[port] = 0;
+      churn_returned[port] = 0;
+      churn_stalls[port]   = 0;
+    end
     churning      = 1'b1;
     churn_lookups = 1'b1;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -536,9 +574,32 @@ module tb;
         churn_lookups_on(port_number);
       join_none
     end
-
-    // Lookups reach every stage before the first command
     repeat (2 * L6_LATENCY) @(negedge clk);
+  endtask
+
+  task automatic end_phase(input string name, input longint drain_cycles);
+    longint drain_start = cycle;
+    while (churn_pending.size() != 0 && cycle - drain_start < drain_cycles) @(negedge clk);
+    churn_lookups = 1'b0;
+    wait fork;
+    repeat (2 * L6_LATENCY) @(negedge clk);
+    churning = 1'b0;
+
+    foreach (churn_pending[position])
+      $fdisplay(results, "%s_unretired %0d %0d", name, churn_pending[position].command, churn_pending[position].length);
+    for (int port = 0; port < NUM_PORTS; port++)
+      $fdisplay(results, "%s_port %0d %0d %0d %0d", name, port, churn_accepted[port], churn_returned[port],
+                churn_stalls[port]);
+  endtask
+
+  // A refused command goes again in the next period in place of a new one, because the fallbacks
+  // of the later deletes count on it
+  task automatic run_churn();
+    longint slot_start;
+    longint begin_cycle;
+    int unsigned index = 0;
+
+    start_phase_lookups();
     begin_cycle = cycle;
     while (index < churn_count && churn_sent < 2 * churn_count) begin
       slot_start = cycle;
@@ -553,20 +614,37 @@ module tb;
     end
     $fdisplay(results, "cycles churn %0d", cycle - begin_cycle);
 
-    drain_start = cycle;
-    while (churn_pending.size() != 0 && cycle - drain_start < churn_drain_cycles) @(negedge clk);
-    churn_lookups = 1'b0;
-    wait fork;
-    repeat (2 * L6_LATENCY) @(negedge clk);
-    churning = 1'b0;
-
-    foreach (churn_pending[position])
-      $fdisplay(results, "churn_unretired %0d %0d", churn_pending[position].command, churn_pending[position].length);
-    for (int port = 0; port < NUM_PORTS; port++)
-      $fdisplay(
-          results, "churn_port %0d %0d %0d %0d", port, churn_accepted[port], churn_returned[port], churn_stalls[port]
-      );
+    end_phase("churn", churn_drain_cycles);
     $fdisplay(results, "churn_end %0d %0d %0d", churn_sent, churn_refused, cycle - begin_cycle);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Burst behind a long entry
+  // ---------------------------------------------------------------------------
+
+  // The long entry commits alone. Once its steps run, a short entry of every VRF follows back to
+  // back, so that the last of them to be merged has the other fifteen ahead.
+  task automatic run_burst();
+    longint begin_cycle;
+
+    churn_pending.delete();
+    foreach (burst_commit[index]) burst_commit[index] = -1;
+    bursting = 1'b1;
+    start_phase_lookups();
+    begin_cycle = cycle;
+
+    @(negedge clk);
+    send_frame(burst[0]);
+    while (burst_answered < 1) @(negedge clk);
+    repeat (burst_wait) @(negedge clk);
+    for (int unsigned index = 1; index < BURST_COUNT; index++) send_frame(burst[index]);
+    while (burst_answered < BURST_COUNT && cycle - begin_cycle < burst_drain_cycles) @(negedge clk);
+    $display("capacity: burst of %0d short entries committed by cycle %0d", BURST_COUNT - 1, cycle);
+    $fflush();
+
+    end_phase("burst", burst_drain_cycles);
+    bursting = 1'b0;
+    $fdisplay(results, "burst_end %0d %0d %0d", burst_answered, burst_refused, cycle - begin_cycle);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -599,6 +677,15 @@ module tb;
     end
   endtask
 
+  task automatic wait_drained(output logic [31:0] occupancy);
+    longint drain_start = cycle;
+    do begin
+      repeat (64) @(negedge clk);
+      apb_read(REG_DELTA_OCC, occupancy);
+      last_progress = cycle;
+    end while (occupancy[8:0] != 0 && cycle - drain_start < stall_cycles);
+  endtask
+
   task automatic report_counter(input string name, input logic [15:0] address, output logic [31:0] value);
     apb_read(address, value);
     $fdisplay(results, "counter %s %0d", name, value);
@@ -627,6 +714,9 @@ module tb;
     if ($value$plusargs("churn=%s", churn_file) && !$value$plusargs("churn_count=%d", churn_count)) churn_count = 300;
     if (!$value$plusargs("period=%d", churn_period)) churn_period = 4000;
     if (!$value$plusargs("churn_drain=%d", churn_drain_cycles)) churn_drain_cycles = 400_000;
+    if (!$value$plusargs("burst_wait=%d", burst_wait)) burst_wait = 2000;
+    if (!$value$plusargs("burst_drain=%d", burst_drain_cycles)) burst_drain_cycles = 4_000_000;
+    if (!$value$plusargs("burst=%s", burst_file)) burst_file = sibling_file(routes_file, "burst.hex");
     if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count > MAX_CHURN)
       $fatal(1, "capacity: counts above the arrays");
 
@@ -644,6 +734,10 @@ module tb;
       for (int index = 0; index < churn_count; index++)
       if ($isunknown(churn[index])) $fatal(1, "capacity: %s has fewer than %0d commands", churn_file, churn_count);
     end
+    foreach (burst[index]) burst[index] = 'x;
+    $readmemh(burst_file, burst, 0, BURST_COUNT - 1);
+    foreach (burst[index])
+    if ($isunknown(burst[index])) $fatal(1, "capacity: %s has fewer than %0d commands", burst_file, BURST_COUNT);
     results = $fopen(results_file, "w");
     if (results == 0) $fatal(1, "capacity: cannot write %s", results_file);
     $fdisplay(results, "start %0d %0d %0d", route_count, lookup_count, occupancy_limit);
@@ -674,11 +768,7 @@ module tb;
 
     // Merge engine drains the delta buffer
     drain_start = cycle;
-    do begin
-      repeat (64) @(negedge clk);
-      apb_read(REG_DELTA_OCC, value);
-      last_progress = cycle;
-    end while (value[8:0] != 0 && cycle - drain_start < stall_cycles);
+    wait_drained(value);
     $fdisplay(results, "cycles drain %0d", cycle - drain_start);
     $fdisplay(results, "delta_after_drain %0d", value[8:0]);
 
@@ -733,6 +823,18 @@ module tb;
         $display("capacity: churn skipped, because the delta buffer did not drain after the load");
         $fdisplay(results, "churn_skipped");
       end
+    end
+
+    // Burst behind a long entry on the changed table
+    wait_drained(value);
+    if (value[8:0] == 0) begin
+      $fdisplay(results, "burst_start %0d %0d %0d", BURST_COUNT, burst_wait, cycle);
+      $display("capacity: burst of %0d commands from cycle %0d", BURST_COUNT, cycle);
+      last_progress = cycle;
+      run_burst();
+    end else begin
+      $display("capacity: burst skipped, because the delta buffer did not drain");
+      $fdisplay(results, "burst_skipped");
     end
 
     $fdisplay(results, "cycles total %0d", cycle);
