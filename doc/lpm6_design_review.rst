@@ -54,7 +54,11 @@ covers it.
        fractions of every pool and holds taken at commit for the worst-case
        growth. Quota and full are decided at commit, so no committed entry
        waits for memory.
-     - ``test_review_v6_3``, which fails: the first VRF 1 add retires 9,603 cycles after its commit, over the specification's bound (see the known issues)
+     - ``test_review_v6_3`` (lpm6), in which VRF 0 commits /128s until one
+       is refused and VRF 1's adds within its minimum must be answered ok and
+       retire within the specification's bound. Its last run passed, with
+       the three adds retired 1,483 to 2,363 cycles after their commits
+       against a bound of 7,100.
    * - V6-4
      - An entry waiting for memory blocked deletes. A shadowed add waiting for
        C\ :sub:`15` held back the delete on its key, and a waiting long add
