@@ -10,6 +10,7 @@ from chn_model import (
     OP_DELETE,
     OP_MODIFY,
     Command,
+    DeltaEntries,
     NextHopPortTable,
     PoolState,
     RouteTable,
@@ -164,3 +165,86 @@ def test_rpf():
     assert not rpf_verdict(True, True, 8, 7, 3, ports, 10)
     assert rpf_verdict(True, True, 8, 7, 3, ports, 11)
     assert not rpf_verdict(True, True, 8, 7, 2, ports, 11)
+
+
+# -----------------------------------------------------------------------------
+# Delta entries
+# -----------------------------------------------------------------------------
+
+
+def fill_shared(entries, vrf, count, first=0x100):
+    """Deletes of distinct /9s of one VRF, each expected ok."""
+    for index in range(count):
+        assert entries.decide(route(OP_DELETE, 9, (first + index) << 23, vrf=vrf)) == CODE_OK
+
+
+def test_adds_keep_the_eighth_reserved_entry():
+    entries = DeltaEntries(2)
+    assert entries.shared == 240
+    for index in range(7):
+        assert entries.kind(route(OP_ADD, 9, index << 23, 1, vrf=1)) == "reserved"
+        entries.decide(route(OP_ADD, 9, index << 23, 1, vrf=1))
+    assert entries.kind(route(OP_ADD, 9, 7 << 23, 1, vrf=1)) == "shared"
+    assert entries.kind(route(OP_DELETE, 9, 7 << 23, vrf=1)) == "reserved"
+    assert entries.reserved_used == [0, 7] and entries.occupancy == 7
+
+
+def test_delete_after_another_vrf_took_the_last_shared_entry():
+    entries = DeltaEntries(2)
+    for index in range(9):
+        assert entries.decide(route(OP_ADD, 9, index << 23, 1, vrf=1)) == CODE_OK
+    assert entries.reserved_used[1] == 7 and entries.shared_used == 2
+
+    # VRF 0 deletes until its eighth reserved entry and every shared one are taken
+    fill_shared(entries, 0, 8 + 238)
+    assert entries.shared_free == 0 and entries.occupancy == 256 - 1
+    assert entries.decide(route(OP_DELETE, 9, 0x1FF << 23, vrf=0)) == CODE_FULL
+    assert entries.decide(route(OP_ADD, 9, 0x1FE << 23, 1, vrf=1)) == CODE_FULL
+
+    # VRF 1 still deletes into its eighth reserved entry, which the adds kept back
+    assert entries.decide(route(OP_DELETE, 9, 0x1FF << 23, vrf=1)) == CODE_OK
+    assert entries.occupancy == 256
+    assert entries.decide(route(OP_DELETE, 9, 0x1FE << 23, vrf=1)) == CODE_FULL
+
+
+def test_last_shared_entry_kept_for_deletes():
+    entries = DeltaEntries(2)
+    fill_shared(entries, 0, 8 + 239)
+    assert entries.shared_free == 1
+    assert entries.decide(route(OP_ADD, 16, 0x0A010000, 1, vrf=0)) == CODE_FULL
+    assert entries.decide(route(OP_DELETE, 16, 0x0A010000, vrf=0)) == CODE_OK
+    assert entries.shared_free == 0
+
+
+def test_overwrite_and_retire():
+    entries = DeltaEntries(2)
+    add24 = route(OP_ADD, 24, 0x0A010200, 1)
+    assert entries.decide(add24) == CODE_OK and entries.occupancy == 1
+    assert entries.kind(route(OP_MODIFY, 24, 0x0A010200, 2)) == "overwrite"
+    assert entries.decide(route(OP_MODIFY, 24, 0x0A010200, 2)) == CODE_OK and entries.occupancy == 1
+
+    # A key in merge takes a new entry
+    entries.take(add24.key)
+    assert entries.decide(route(OP_MODIFY, 24, 0x0A010200, 3)) == CODE_OK and entries.occupancy == 2
+    entries.retire(add24.key)
+    assert entries.occupancy == 1 and entries.reserved_used == [1, 0]
+
+
+def test_refused_entry_released():
+    entries = DeltaEntries(2)
+    add24 = route(OP_ADD, 24, 0x0A010200, 1, vrf=1)
+    assert entries.decide(add24) == CODE_OK and entries.occupancy == 1
+    entries.refuse(add24)
+    assert entries.occupancy == 0 and entries.reserved_used == [0, 0]
+
+
+def test_memory_check_after_the_entry():
+    entries = DeltaEntries(2)
+    state = two_vrfs()
+    state.maximum[1][2] = 0
+    assert entries.decide_with_pools(route(OP_ADD, 24, 0x0A010200, 1, vrf=1), state) == CODE_QUOTA
+    assert entries.occupancy == 0 and state.held[1] == [0, 0, 0, 0, 0]
+    assert entries.decide_with_pools(route(OP_ADD, 24, 0x0A010200, 1, vrf=0), state) == CODE_OK
+    assert entries.occupancy == 1 and state.held[0] == [1, 1, 1, 0, 0]
+    assert entries.decide_with_pools(route(OP_DELETE, 24, 0x0A010200, vrf=1), state) == CODE_OK
+    assert entries.occupancy == 2

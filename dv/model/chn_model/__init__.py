@@ -16,6 +16,7 @@ from .commands import (
     hold_pages,
     is_malformed,
 )
+from .delta import DeltaEntries
 from .pools import PoolState
 from .routes import History, RouteTable, prefix_mask
 from .registers import Registers, RegisterMap
@@ -30,6 +31,7 @@ __all__ = [
     "OP_DELETE",
     "OP_MODIFY",
     "Command",
+    "DeltaEntries",
     "History",
     "NextHopPortTable",
     "RegisterMap",
