@@ -208,6 +208,61 @@ are listed below.
        the maximum in effect.
      - ``test_pool_lower_maximum`` (lpm4), allocator unit testbench
 
+1.2 Findings of the IPv6 specification review
+---------------------------------------------
+
+The review of the IPv6 engine's interface specification (Chinle-LPM IPv6
+Engine Design Review Record, rows LS-6, LS-8 and LS-14) found three faults
+that held in the same words in this block's interface specification. The
+specification was fixed as the IPv6 one was. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - IS-1
+     - Adds kept back only the last entry available to their VRF, which for
+       every VRF past its reserve was the one shared entry common to all of
+       them. VRF 1 went past its reserve with nine /9 adds, VRF 0's deletes
+       took every shared entry, and VRF 1's next delete was refused full.
+     - medium
+     - Adds and modifies take at most 7 of their VRF's 8 reserved entries and
+       never the last shared entry, while deletes may take both. Every entry
+       counts as reserved or shared from its decision until it retires
+       (interface specification, section 5.6).
+     - ``test_delta_last_entry`` (lpm4), which fills the buffer behind a /1
+       delete merged in slow steps and expects VRF 1's delete answered ok,
+       and the reference model's self-checks
+   * - IS-2
+     - DELTA_OCC could count an entry from its decision or from its commit,
+       which differ while ``sts_tready`` is held low. With one add decided and
+       its status held, two correct designs could read 1 and 0.
+     - low
+     - An entry counts from its decision until it retires or its command is
+       refused (sections 5.6 and 7.2).
+     - ``test_delta_occ_decision`` (lpm4), which reads DELTA_OCC and
+       DELTA_PEAK while a decided add, a queued add and an add refused for
+       quota wait on ``sts_tready``
+   * - IS-3
+     - The update-time formula left out the short entry being merged at the
+       commit and took S as the rest of a step. A /17 committed 10 cycles
+       after another /17 was taken, with no long entry in merge, was bounded
+       by 1,756 cycles but could retire about 3,500 cycles after its commit.
+     - medium
+     - The formula adds the rest of the entry in merge, and S is a whole step,
+       because an entry that commits during a round of short entries waits
+       for the next round (section 9). The figures at the sustained rate and
+       of the burst example are unchanged, because they already counted one
+       earlier entry and one step.
+     - ``make capacity``, whose burst bound for 15 /17s beside a /1 is
+       computed by the corrected formula (1,300 + 14 × 1,756 + 1,756 = 27,640
+       cycles)
+
 2. Design Changes After Review
 ==============================
 

@@ -389,9 +389,10 @@ command stream. A command leaves its queue when it is decided, and the next
 decision waits until the previous decided status has been transferred.
 
 A decided command is refused with code 2 (full) when it needs a new delta entry
-and none is available to its VRF, and with code 1 (quota) or 2 (full) by the
-memory check of section 5.7. A delete is never refused for quota. A refused
-command changes nothing. Every other decided command is answered ok.
+and the rules of section 5.6 give it none, and with code 1 (quota) or 2
+(full) by the memory check of section 5.7. A delete is never refused for
+quota. A refused command changes nothing. Every other decided command is
+answered ok.
 
 Statuses of decided commands are sent in decision order. Immediate answers
 (malformed, and full for a full queue) are sent when they are made, so their
@@ -412,12 +413,38 @@ uncommitted until its status transfers.
 5.6 Delta entries
 -----------------
 
-The delta buffer has 256 entries. Each present VRF has 8 reserved entries and the
-rest (256 − 8 × ``NUM_VRF``) are shared. A decided command on a key (vrf,
+The delta buffer has 256 entries. Each present VRF has 8 reserved entries and
+the rest (256 − 8 × ``NUM_VRF``) are shared. A decided command on a key (vrf,
 prefix, len) that has a pending entry overwrites that entry. Otherwise it takes
-a new entry, first from its VRF's reserved entries. An add or modify is refused
-full if it would take the last entry available to its VRF, so a VRF can always
-delete. Entries leave the buffer when the merge engine retires them.
+a new entry. A new entry counts against the VRF's reserved entries or against
+the shared ones from its decision until the merge engine retires it, or until
+its command is refused by the memory check of section 5.7. The rules below give
+where it counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Counts as reserved while the VRF's reserved entries in use are
+     - Otherwise counts as shared while the free shared entries are
+     - Otherwise
+   * - Delete
+     - fewer than 8
+     - at least 1
+     - refused full
+   * - Add or modify
+     - fewer than 7
+     - at least 2
+     - refused full
+
+Adds and modifies therefore never take a VRF's eighth reserved entry or the
+last shared entry. All 8 reserved entries of a VRF are in use only after a
+delete of that VRF took the eighth, so a delete is refused full only after an
+earlier delete of its own VRF, and only while no shared entry is free.
+
+DELTA_OCC counts every entry from the decision that takes it until it retires
+or its command is refused, so an entry whose status waits for ``sts_tready``
+is counted.
 
 When a command on a prefix P commits, each pending delete of the same VRF whose
 prefix lies strictly inside P has its fallback updated: an add or modify of P
@@ -706,13 +733,14 @@ VRFs and ports are unmapped.
      - DELTA_OCC
      - RO
      - 0
-     - [8:0] delta entries in use
+     - [8:0] delta entries in use, each counted from its decision (section
+       5.6)
    * - 0x0558
      - DELTA_PEAK
      - RW
      - 0
-     - [8:0] highest DELTA_OCC since reset or the last write, which sets it to
-       the current occupancy
+     - [8:0] highest DELTA_OCC, counted as in section 5.6, since reset or the
+       last write, which sets it to the current occupancy
    * - 0x055C
      - RPF_FAIL
      - counter
@@ -807,14 +835,23 @@ named in the README.
 An entry of length 1 to 9 is merged one level-1 group at a time (section 6),
 so a /16 to /24 entry never waits for a whole long merge. At full lookup load
 and MERGE_SHARE 8, the time from the commit of an entry of length 0 or 10 to 32
-to its retirement is at most
+(a *short entry*) to its retirement is at most
 
-   T = S + ΣM + M\ :sub:`own`
+   T = S + M\ :sub:`rest` + ΣM + M\ :sub:`own`
 
-where S is one step of an entry of length 1 to 9 that is being merged, the sum
-runs over the entries taken between the entry's last commit and its own take,
-and M is the merge time of an entry, with the figures below. A step or merge
-that borrows a reserve page adds its return.
+where the terms are the following:
+
+* S is one whole step of an entry of length 1 to 9, when such an entry is
+  being merged. An entry that commits during a round of short entries waits
+  for the next round, behind a whole step.
+* M\ :sub:`rest` is the rest of the short entry that is being merged at the
+  commit.
+* ΣM runs over the short entries taken after the commit and before the entry
+  itself, and M\ :sub:`own` is the entry's own merge.
+* A step or merge that borrows a reserve page adds its return.
+
+The commit is the entry's last one when a later command overwrote it while it
+was pending. The figures of the terms are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -829,11 +866,12 @@ that borrows a reserve page adds its return.
      - at most 2,700
 
 At the sustained rate of one command every 4,000 cycles the engine keeps up,
-so at most the rest of one step and one earlier entry are ahead, and
-T ≤ 1,300 + 1,756 + 1,756 = 4,812 cycles, or 12,912 cycles when every term
-returns a reserve page. Both are within the 16,000-cycle figure. A burst of
-commands in many VRFs at once queues, and the formula gives its bound (for
-example 15 /17s over 128 chunk covers ahead give 29,396 cycles).
+so at most the rest of one earlier entry and one step are ahead of an entry at
+its commit, and T ≤ 1,756 + 1,300 + 1,756 = 4,812 cycles, or 12,912 cycles
+when every term returns a reserve page. Both are within the 16,000-cycle
+figure. A burst of commands in many VRFs at once queues, and the formula gives
+its bound. For example, 15 /17s over 128 chunk covers ahead of the entry give
+T ≤ 1,300 + 16 × 1,756 = 29,396 cycles.
 
 10. Errors
 ==========
