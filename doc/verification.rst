@@ -266,7 +266,7 @@ Every stream of the block is held back in the scenarios below.
    * - B-6
      - A status waits with ``sts_tready`` low.
      - ``test_modify_pending`` (lpm4), ``test_mc_lock`` (lpm4),
-       ``test_cover_command_stall`` (lpm4)
+       ``test_cover_command_stall`` (lpm4), ``test_delta_occ_decision`` (lpm4)
      - ``chn_update_chk.c_sts_held``
    * - B-7
      - An APB access waits with ``apb_pready`` low for the next-hop-to-port
@@ -440,7 +440,8 @@ The limits below are those of the interface specification (sections 3.3, 5.4,
      - ``chn_update_chk.c_full_vrf_queue``
    * - L-2
      - A decided command finds no delta entry for its VRF and is refused full.
-     - ``test_cover_delta_full`` (lpm4), delta buffer unit testbench
+     - ``test_cover_delta_full`` (lpm4), delta buffer unit testbench,
+       ``test_delta_last_entry`` (lpm4)
      - ``chn_delta_chk.c_full_delta``
    * - L-3
      - A VRF uses shared delta entries beyond its 8 reserved ones.
@@ -462,6 +463,11 @@ The limits below are those of the interface specification (sections 3.3, 5.4,
      - ``test_pool_lower_maximum`` (lpm4), ``test_command_errors`` (lpm4),
        ``test_reset_mid_traffic`` (both builds)
      - ``chn_alloc_chk.c_max_below_usage``
+   * - L-7
+     - Adds and modifies leave a VRF's eighth reserved entry and the last
+       shared entry, which deletes then take.
+     - ``test_delta_last_entry`` (lpm4)
+     - ``chn_delta_chk.c_shared_entry_used``
 
 3.5 Reset points
 ----------------
@@ -682,3 +688,18 @@ named targets measure, so they have no cover point.
      - ``test_pool_lower_maximum`` (lpm4), ``test_command_errors`` (lpm4),
        ``test_reset_mid_traffic`` (both builds)
      - ``chn_alloc_chk.c_max_below_usage``
+   * - IS-1
+     - A VRF past its reserve by adds deletes after another VRF's delete took
+       the last shared entry, and its delete takes the eighth reserved entry.
+     - ``test_delta_last_entry`` (lpm4)
+     - ``chn_delta_chk.c_full_delta``
+   * - IS-2
+     - DELTA_OCC and DELTA_PEAK are read while a decided add, a queued add and
+       an add refused for quota wait for ``sts_tready``.
+     - ``test_delta_occ_decision`` (lpm4)
+     - ``chn_update_chk.c_sts_held``
+   * - IS-3
+     - Short entries of 15 VRFs are committed while a long entry is merged,
+       each against the corrected update-time formula.
+     - ``make capacity``
+     - none

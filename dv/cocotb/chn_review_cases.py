@@ -2,12 +2,14 @@
 # chn_review_cases.py : test bodies for the design review cases
 # =============================================================================
 
+import copy
 import itertools
 import random
 
 from chn_cases import OK_ONLY, address_source, all_ports, check_counter_values, load, route_addresses, wait_merged
-from chn_env import Env, add, delete, make_command
-from chn_model import CODE_FULL, CODE_MALFORMED, CODE_OK, CODE_QUOTA, OP_ADD, OP_MODIFY, hold_pages
+from chn_env import Env, TestFailure, add, delete, make_command
+from chn_model_cases import StatusGate
+from chn_model import CODE_FULL, CODE_MALFORMED, CODE_OK, CODE_QUOTA, OP_ADD, OP_MODIFY, DeltaEntries, hold_pages
 from chn_model import registers as reg
 from chn_model.commands import NUM_POOLS, PAGE_WORDS
 
@@ -19,6 +21,8 @@ SEEDS = {
     "delete_shadow": 0x5EED0905,
     "pool_limit_full": 0x5EED0906,
     "vrf_enable_under_load": 0x5EED0907,
+    "delta_last_entry": 0x5EED0908,
+    "delta_occ_decision": 0x5EED0909,
 }
 
 LF1, C2, LF2, C3, LF3 = range(NUM_POOLS)
@@ -585,4 +589,150 @@ async def vrf_enable_under_load(dut, toggles=200):
     await wait_merged(env)
     await check_counter_values(env)
     env.log.info("%d VRF_ENABLE writes under load, %d results checked", len(writes), results(env))
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# IS-1: the last shared entry and the eighth reserved one kept for deletes
+# -----------------------------------------------------------------------------
+
+SLOW_SHARE  = 31
+IN_FLIGHT   = 3
+SLASH9_BASE = 0x100
+
+
+def slash9(index):
+    return index << 23
+
+
+async def send_decided(env, entries, pools, command):
+    """One command with the code the model gives at its decision, at most IN_FLIGHT outstanding."""
+    while len(env.outstanding) >= IN_FLIGHT:
+        await env.cycles(1)
+    code = entries.decide_with_pools(command, pools)
+    await env.send(command, expect=(code,), wait=False)
+    return code
+
+
+async def check_occupancy(env, entries, name):
+    occupancy = await env.read(reg.DELTA_OCC) & 0x1FF
+    if occupancy != entries.occupancy:
+        env.error(f"{name}: DELTA_OCC reads {occupancy}, the model counts {entries.occupancy}")
+    return occupancy
+
+
+async def delta_last_entry(dut, spare=2):
+    """VRF 1 past its reserve by adds, then VRF 0's deletes take the last shared entry, then VRF 1 deletes.
+
+    Every entry is of length 1 to 9 and waits behind a /1 delete merged in
+    slow group steps, so none retires while the buffer fills.
+    """
+    env, generator = await start(dut, "delta_last_entry")
+    entries = DeltaEntries(env.num_vrf)
+    pools = await env.pool_state()
+    all_ports(env, address_source(env, generator, [slash9(SLASH9_BASE) | 1, 0x90000000, 0x01000001], vrfs=(0, 1)))
+    await env.write(reg.MERGE_SHARE, SLOW_SHARE)
+
+    # The /1 goes into merge first, so the /9s queue behind it
+    await send_decided(env, entries, pools, delete(0, 1, 0))
+    await env.drain_commands()
+    await env.cycles(50)
+
+    # VRF 1 adds past its reserve, each decided alone
+    for index in range(8 + spare // 2):
+        await send_decided(env, entries, pools, add(1, 9, slash9(index), 60 + index))
+        await env.drain_commands()
+    env.log.info("delta last entry: VRF 1 holds %d reserved entries and %d shared ones",
+                 entries.reserved_used[1], entries.shared_used)
+
+    # VRF 0 deletes until the model refuses one, and one more
+    index = SLASH9_BASE
+    refusals = 0
+    while refusals < 2:
+        if await send_decided(env, entries, pools, delete(0, 9, slash9(index))) == CODE_FULL:
+            refusals += 1
+        index += 1
+        if index >= 512:
+            raise TestFailure("VRF 0 ran out of /9 keys before the model refused a delete")
+    await env.drain_commands()
+    await check_occupancy(env, entries, "VRF 0 at the last shared entry")
+    env.log.info("delta last entry: VRF 0 sent %d deletes, %d shared entries free",
+                 index - SLASH9_BASE, entries.shared_free)
+
+    # VRF 1 is refused an add, and still deletes into its eighth reserved entry
+    cases = (add(1, 9, slash9(16), 80), delete(1, 9, slash9(17)), delete(1, 9, slash9(18)))
+    for command in cases:
+        await send_decided(env, entries, pools, command)
+        await env.drain_commands()
+    occupancy = await check_occupancy(env, entries, "after the VRF 1 delete")
+    env.log.info("delta last entry: VRF 1 add, delete and delete answered %s, DELTA_OCC %d",
+               "/".join(env.records[command.seq].status.name for command in cases), occupancy)
+
+    # A reset empties the buffer far sooner than the merges would
+    await env.reset(cycles=3)
+    await env.send(add(0, 24, 0x90000000, 90), expect=OK_ONLY)
+    await env.cycles(100)
+    await env.drain_lookups()
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# IS-2: DELTA_OCC counts an entry from its decision
+# -----------------------------------------------------------------------------
+
+
+async def held_occupancy(env, entries, name, reads=4, gap=60):
+    """DELTA_OCC read while the status stream is held, each against the model."""
+    for _ in range(reads):
+        await check_occupancy(env, entries, name)
+        await env.cycles(gap)
+
+
+async def delta_occ_decision(dut):
+    """Statuses held on sts_tready: a decided add counts, a queued one and a refused one do not."""
+    env, generator = await start(dut, "delta_occ_decision")
+    entries = DeltaEntries(env.num_vrf)
+    all_ports(env, address_source(env, generator, [0x0A010203, 0x0B010001, 0xC0000201], vrfs=(0, 1)))
+    await env.write(reg.pool_limit(1, LF2), 0)
+    pools = await env.pool_state()
+    gate = StatusGate(env)
+    await gate.close()
+
+    # An add refused by the memory check holds no entry while its status waits
+    refused = add(1, 24, 0x0B010000, 71)
+    await env.send(refused, expect=(entries.decide_with_pools(refused, pools),), wait=False)
+    await gate.wait_valid()
+    await held_occupancy(env, entries, "refused add held")
+    await gate.pulse()
+    await env.wait_status(refused.seq)
+
+    # A decided add counts before its commit, and a command queued behind it does not
+    first = add(0, 24, 0x0A010200, 72)
+    await env.send(first, expect=(entries.decide_with_pools(first, pools),), wait=False)
+    await gate.wait_valid()
+    await held_occupancy(env, entries, "decided add held")
+    second = add(1, 16, 0x0B010000, 73)
+    expected = copy.deepcopy(entries).decide_with_pools(second, copy.deepcopy(pools))
+    await env.send(second, expect=(expected,), wait=False)
+    await env.cycles(100)
+    await held_occupancy(env, entries, "decided add held, second queued")
+    await env.write(reg.DELTA_PEAK, 0)
+    peak = await env.read(reg.DELTA_PEAK) & 0x1FF
+    if peak != entries.occupancy:
+        env.error(f"DELTA_PEAK reads {peak} after a write with {entries.occupancy} entries decided")
+
+
+    # The pulse starts on a clock edge, where the status monitor samples it
+    await env.cycles(1)
+    await gate.pulse()
+    await env.wait_status(first.seq)
+    entries.decide_with_pools(second, pools)
+    await gate.open()
+    await env.wait_status(second.seq)
+    env.log.info("delta occ decision: DELTA_PEAK %d with one add decided and its status held", peak)
+
+    await wait_merged(env)
+    await env.write(reg.pool_limit(1, LF2), env.map[reg.pool_limit(1, LF2)].reset)
+    await env.cycles(100)
+    await env.drain_lookups()
     env.check()

@@ -134,6 +134,16 @@ async def test_vrf_enable_under_load(dut):
     await review.vrf_enable_under_load(dut)
 
 
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_delta_last_entry(dut):
+    await review.delta_last_entry(dut)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_delta_occ_decision(dut):
+    await review.delta_occ_decision(dut)
+
+
 # -----------------------------------------------------------------------------
 # Model checking counterexamples
 # -----------------------------------------------------------------------------

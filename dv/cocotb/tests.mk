@@ -8,7 +8,8 @@ COCOTB_TESTS_lpm4 := test_init_registers test_small_table test_churn test_comman
                      test_reset_mid_traffic test_reset_first_cycle test_lookup_share test_fairness \
                      test_update_latency test_delete_during_merge test_pool_fill_and_drain \
                      test_short_route_quota test_short_prefix_latency test_fallback_after_refusal \
-                     test_delete_shadow test_pool_limit_full test_vrf_enable_under_load \
+                     test_delete_shadow test_pool_limit_full test_vrf_enable_under_load test_delta_last_entry \
+                     test_delta_occ_decision \
                      test_mc_lock test_mc_withdraw test_mc_back_to_back test_mc_default_fallback_late \
                      test_mc_default_fallback test_mc_dense_modify test_mc_reuse test_mc_retire_edge
 COCOTB_TESTS_rpf2 := test_init_registers test_small_table test_churn test_default_route_under_load \
