@@ -21,8 +21,9 @@ UPDATE_LIMIT = 16000
 LENGTH_CLASSES = ((0, 0), (1, 9), (10, 15), (16, 24), (25, 32))
 TARGET_CLASS = (16, 24)
 
-# Bound of the interface specification, section 9: one step of the long entry,
-# then the merge of every short entry up to and including the last
+# Bound of the interface specification, section 9: one whole step of the long
+# entry, the short entry in merge at the commit and those taken after it, and
+# the entry's own merge
 STEP_BOUND = 1300
 MERGE_BOUND = 1756
 RESERVE_RETURN = 2700
@@ -354,7 +355,8 @@ def burst_section(lines, results, burst, failures):
         lines.append("The burst did not start.")
         return None
     count, wait, bound, _ = results.burst_start
-    expected_bound = STEP_BOUND + (burst - 1) * MERGE_BOUND
+    others = burst - 2
+    expected_bound = STEP_BOUND + others * MERGE_BOUND + MERGE_BOUND
     if (count, bound) != (burst, expected_bound):
         failures.append(f"the burst ran {count} commands against a bound of {bound}, not {burst} and {expected_bound}")
 
@@ -387,8 +389,10 @@ def burst_section(lines, results, burst, failures):
         f"After the churn a /1 of VRF 0 was committed and, {wait} cycles later while it was merged in group "
         f"steps, a /17 in each of the other {burst - 1} VRFs, one after the other, with every lookup port "
         "offering a request in every cycle. The bound is that of the interface specification, section 9, for "
-        f"the last of {burst - 1} short entries taken behind one step: {STEP_BOUND} + {burst - 1} x {MERGE_BOUND} "
-        f"= {expected_bound} cycles, and {RESERVE_RETURN} more for every term that borrows a reserve page. The "
+        f"one of {burst - 1} short entries: a whole step, the entry in merge at its commit and those taken after "
+        f"it, at most the {others} others, and its own merge, {STEP_BOUND} + {others} x {MERGE_BOUND} + "
+        f"{MERGE_BOUND} = {expected_bound} cycles, and {RESERVE_RETURN} more for every term that borrows a "
+        "reserve page. The "
         f"specification's {UPDATE_LIMIT}-cycle figure applies at the sustained rate (section 3)."
     )
     lines.append("")

@@ -855,8 +855,9 @@ module tb;
     if (!$value$plusargs("burst_wait=%d", burst_wait)) burst_wait = 2000;
     if (!$value$plusargs("burst_drain=%d", burst_drain_cycles)) burst_drain_cycles = 4_000_000;
 
-    // The specification's bound for the last short entry: the rest of one step and a merge of every short entry
-    burst_bound = STEP_BOUND + (burst_count - 1) * MERGE_BOUND;
+    // The specification's bound for a short entry: one whole step, the entry in merge at its commit and those
+    // taken after it (at most the other short entries), and its own merge
+    burst_bound = STEP_BOUND + (burst_count - 2) * MERGE_BOUND + MERGE_BOUND;
     trace = $test$plusargs("trace");
     if (route_count > MAX_ROUTES || lookup_count > MAX_LOOKUPS || churn_count + burst_count > MAX_CHURN)
       $fatal(1, "capacity: counts above the arrays");
