@@ -621,7 +621,7 @@ async def check_occupancy(env, entries, name):
     return occupancy
 
 
-async def delta_last_entry(dut, spare=2):
+async def delta_last_entry(dut, adds=9):
     """VRF 1 past its reserve by adds, then VRF 0's deletes take the last shared entry, then VRF 1 deletes.
 
     Every entry is of length 1 to 9 and waits behind a /1 delete merged in
@@ -639,7 +639,7 @@ async def delta_last_entry(dut, spare=2):
     await env.cycles(50)
 
     # VRF 1 adds past its reserve, each decided alone
-    for index in range(8 + spare // 2):
+    for index in range(adds):
         await send_decided(env, entries, pools, add(1, 9, slash9(index), 60 + index))
         await env.drain_commands()
     env.log.info("delta last entry: VRF 1 holds %d reserved entries and %d shared ones",
