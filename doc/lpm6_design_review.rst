@@ -235,5 +235,6 @@ numbers refer to the interface specification.
        (section 9.1).
      - none
 
-LS-6, LS-8 and LS-14 apply in the same words to the IPv4 engine's interface
-specification, which is not changed by this review.
+LS-6, LS-8 and LS-14 applied in the same words to the IPv4 engine's interface
+specification, which was fixed in the same way (Chinle-LPM Design Review
+Record, section 1.2).
