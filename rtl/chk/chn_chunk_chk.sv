@@ -5,9 +5,21 @@
 // Checkers watch only some fields of each bundle
 // verilator lint_off UNUSEDSIGNAL
 module chn_chunk_chk
-  import chn_pkg::*;
+  import chn_pkg::CHUNK_CYCLES;
+  import chn_pkg::CHUNK_LEAF_OFS;
+  import chn_pkg::RAM_LATENCY;
+  import chn_pkg::LEAF_EMPTY;
+  import chn_pkg::LEAF_SPARSE_PTR;
+  import chn_pkg::LEAF_DENSE_PTR;
 #(
-    parameter int unsigned LEVEL = 2
+    parameter int unsigned LEVEL      = 2,
+    parameter int unsigned LAST_LEVEL = 3,
+    parameter int unsigned STAGE_W    = 0,
+    parameter type         slot_t     = chn_pkg::slot_t,
+    parameter type         level_t    = chn_pkg::level_t,
+    parameter type         leaf_t     = chn_pkg::leaf_t,
+    parameter type         ram_req_t  = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t  = chn_pkg::ram_rsp_t
 ) (
     input logic     clk,
     input logic     rst_n,
@@ -22,9 +34,16 @@ module chn_chunk_chk
     input ram_req_t merge_leaf_req,
     input logic     leaf_merge_pop,
     input ram_rsp_t leaf_merge_rsp,
-    input logic     leaf_walk,
-    input leaf_t    leaf_read
+    input logic     walk_t6,
+    input logic     path_match_t6,
+    input leaf_t    leaf_t6
 );
+
+  localparam int unsigned LEAF_DATA_W = $bits(level_in.next.data);
+
+  // Checks that look back over several cycles wait as many cycles after
+  // reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -32,8 +51,13 @@ module chn_chunk_chk
   default disable iff (!rst_n);
 
   logic pointer_in;
+  logic pointer_out;
+  logic target_in;
+  logic walk_in;
 
-  assign pointer_in = level_in.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR};
+  assign pointer_in  = level_in.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR};
+  assign pointer_out = level_out.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR};
+  assign walk_in     = level_in.slot.valid && pointer_in && target_in;
 
   // ===========================================================================
   // Merge tokens
@@ -54,52 +78,51 @@ module chn_chunk_chk
   end
 
   a_leaf_pop_on_token :
-  assert property (leaf_merge_pop == ($past(level_in.slot.token, CHUNK_LEAF_OFS) && merge_leaf_req.valid))
+  assert property (rst_n [* SETTLE_CYCLES] |-> leaf_merge_pop == ($past(
+      level_in.slot.token, CHUNK_LEAF_OFS
+  ) && merge_leaf_req.valid))
   else begin
     chn_lookup_chk_pkg::failures++;
     $error("level %0d leaf pop without a token and a request, or a request skipped", LEVEL);
   end
 
-  a_chunk_read_response :
-  assert property (chunk_merge_pop && !merge_chunk_req.write |-> ##RAM_LATENCY chunk_merge_rsp.valid)
+  // No read can answer before one was popped after reset
+  a_no_early_response :
+  assert property (!$past(
+      rst_n
+  ) || !$past(
+      rst_n, 2
+  ) |-> !chunk_merge_rsp.valid && !cover_merge_rsp.valid && !leaf_merge_rsp.valid)
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("level %0d chunk read response missing", LEVEL);
+    $error("level %0d read response within two cycles of reset", LEVEL);
   end
 
-  a_chunk_response_after_read :
-  assert property (chunk_merge_rsp.valid |-> $past(chunk_merge_pop && !merge_chunk_req.write, RAM_LATENCY))
+  a_chunk_read_response :
+  assert property (rst_n [* SETTLE_CYCLES] |-> chunk_merge_rsp.valid == $past(
+      chunk_merge_pop && !merge_chunk_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("level %0d chunk response without a read", LEVEL);
+    $error("level %0d chunk read response missing or without a read", LEVEL);
   end
 
   a_cover_read_response :
-  assert property (cover_merge_pop && !merge_cover_req.write |-> ##RAM_LATENCY cover_merge_rsp.valid)
+  assert property (rst_n [* SETTLE_CYCLES] |-> cover_merge_rsp.valid == $past(
+      cover_merge_pop && !merge_cover_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("level %0d cover read response missing", LEVEL);
-  end
-
-  a_cover_response_after_read :
-  assert property (cover_merge_rsp.valid |-> $past(cover_merge_pop && !merge_cover_req.write, RAM_LATENCY))
-  else begin
-    chn_lookup_chk_pkg::failures++;
-    $error("level %0d cover response without a read", LEVEL);
+    $error("level %0d cover read response missing or without a read", LEVEL);
   end
 
   a_leaf_read_response :
-  assert property (leaf_merge_pop && !merge_leaf_req.write |-> ##RAM_LATENCY leaf_merge_rsp.valid)
+  assert property (rst_n [* SETTLE_CYCLES] |-> leaf_merge_rsp.valid == $past(
+      leaf_merge_pop && !merge_leaf_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("level %0d leaf read response missing", LEVEL);
-  end
-
-  a_leaf_response_after_read :
-  assert property (leaf_merge_rsp.valid |-> $past(leaf_merge_pop && !merge_leaf_req.write, RAM_LATENCY))
-  else begin
-    chn_lookup_chk_pkg::failures++;
-    $error("level %0d leaf response without a read", LEVEL);
+    $error("level %0d leaf read response missing or without a read", LEVEL);
   end
 
   // ===========================================================================
@@ -107,7 +130,8 @@ module chn_chunk_chk
   // ===========================================================================
 
   a_slot_latency :
-  assert property (level_in.slot.valid || level_in.slot.token |-> ##CHUNK_CYCLES chn_lookup_chk_pkg::slot_same(
+  assert property (level_in.slot.valid || level_in.slot.token |-> ##CHUNK_CYCLES
+                   chn_lookup_chk_pkg::slot_compare#(slot_t)::same(
       level_out.slot, $past(level_in.slot, CHUNK_CYCLES)
   ))
   else begin
@@ -123,29 +147,64 @@ module chn_chunk_chk
   end
 
   a_pass_through :
-  assert property (level_in.slot.valid && !pointer_in |-> ##CHUNK_CYCLES level_out === $past(level_in, CHUNK_CYCLES))
+  assert property (level_in.slot.valid && !walk_in |-> ##CHUNK_CYCLES level_out === $past(level_in, CHUNK_CYCLES))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("level %0d changed a lookup that had no pointer", LEVEL);
+    $error("level %0d changed a lookup that had no pointer to it", LEVEL);
+  end
+
+  // A path miss ends the descent with the route the lookup had after the cover
+  a_miss_stops :
+  assert property (walk_t6 && !path_match_t6 |=> level_out.next.kind == LEAF_EMPTY)
+  else begin
+    chn_lookup_chk_pkg::failures++;
+    $error("level %0d lookup kept a pointer after a path miss", LEVEL);
+  end
+
+  // ===========================================================================
+  // Pointer targets
+  // ===========================================================================
+
+  if (STAGE_W != 0) begin : g_stage_target
+    logic [STAGE_W-1:0] stage_in;
+    logic [STAGE_W-1:0] stage_out;
+
+    assign stage_in  = level_in.next.data[LEAF_DATA_W-1-:STAGE_W];
+    assign stage_out = level_out.next.data[LEAF_DATA_W-1-:STAGE_W];
+    assign target_in = (stage_in == STAGE_W'(LEVEL));
+
+    // A walked lookup leaves with a pointer only to a deeper stage
+    if (LEVEL < LAST_LEVEL) begin : g_inner
+      a_walk_points_deeper :
+      assert property (level_out.slot.valid && pointer_out && $past(
+          walk_in, CHUNK_CYCLES
+      ) |-> stage_out > STAGE_W'(LEVEL))
+      else begin
+        chn_lookup_chk_pkg::failures++;
+        $error("stage %0d passed on a pointer to stage %0d", LEVEL, stage_out);
+      end
+    end
+  end else begin : g_next_target
+    assign target_in = 1'b1;
   end
 
   // ===========================================================================
   // Table errors
   // ===========================================================================
 
-  if (LEVEL == 3) begin : g_last_level
-    a_no_pointer_at_level3 :
-    assert property (leaf_walk |-> !(leaf_read.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR}))
+  if (LEVEL == LAST_LEVEL) begin : g_last_level
+    a_no_pointer_at_last :
+    assert property (walk_t6 && path_match_t6 |-> !(leaf_t6.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR}))
     else begin
       chn_lookup_chk_pkg::failures++;
-      $error("pointer leaf read at level 3");
+      $error("pointer leaf read at level %0d", LEVEL);
     end
 
     a_no_pointer_out :
     assert property (level_out.next.kind == LEAF_EMPTY)
     else begin
       chn_lookup_chk_pkg::failures++;
-      $error("level 3 passed on a pointer");
+      $error("level %0d passed on a pointer", LEVEL);
     end
   end
 

@@ -5,8 +5,21 @@
 // Checkers watch only some fields of each bundle
 // verilator lint_off UNUSEDSIGNAL
 module chn_l1_chk
-  import chn_pkg::*;
-(
+  import chn_pkg::CYC_ISSUE;
+  import chn_pkg::CYC_G1_ADDR;
+  import chn_pkg::CYC_LF1_ADDR;
+  import chn_pkg::CYC_L1_OUT;
+  import chn_pkg::RAM_LATENCY;
+  import chn_pkg::LEAF_EMPTY;
+  import chn_pkg::LEAF_SPARSE_PTR;
+  import chn_pkg::LEAF_DENSE_PTR;
+#(
+    parameter int unsigned STAGE_W   = 0,
+    parameter type         slot_t    = chn_pkg::slot_t,
+    parameter type         level_t   = chn_pkg::level_t,
+    parameter type         ram_req_t = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t = chn_pkg::ram_rsp_t
+) (
     input logic     clk,
     input logic     rst_n,
     input logic     init_done,
@@ -22,6 +35,10 @@ module chn_l1_chk
 
   localparam int unsigned STAGE_CYCLES = CYC_L1_OUT - CYC_ISSUE;
   localparam int unsigned LF1_DELAY = CYC_LF1_ADDR - CYC_G1_ADDR;
+
+  // Checks that look back over several cycles wait as many cycles after
+  // reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -58,38 +75,38 @@ module chn_l1_chk
   end
 
   a_lf1_pop_on_token :
-  assert property (lf1_merge_pop == ($past(slot_s1.token, LF1_DELAY) && merge_lf1_req.valid))
+  assert property (rst_n [* SETTLE_CYCLES] |-> lf1_merge_pop == ($past(
+      slot_s1.token, LF1_DELAY
+  ) && merge_lf1_req.valid))
   else begin
     chn_lookup_chk_pkg::failures++;
     $error("LF1 pop without a token and a request, or a request skipped");
   end
 
-  a_g1_read_response :
-  assert property (g1_merge_pop && !merge_g1_req.write |-> ##RAM_LATENCY g1_merge_rsp.valid)
+  // No read can answer before one was popped after reset
+  a_no_early_response :
+  assert property (!$past(rst_n) || !$past(rst_n, 2) |-> !g1_merge_rsp.valid && !lf1_merge_rsp.valid)
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("G1 read response missing");
+    $error("level-1 read response within two cycles of reset");
   end
 
-  a_g1_response_after_read :
-  assert property (g1_merge_rsp.valid |-> $past(g1_merge_pop && !merge_g1_req.write, RAM_LATENCY))
+  a_g1_read_response :
+  assert property (rst_n [* SETTLE_CYCLES] |-> g1_merge_rsp.valid == $past(
+      g1_merge_pop && !merge_g1_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("G1 response without a read");
+    $error("G1 read response missing or without a read");
   end
 
   a_lf1_read_response :
-  assert property (lf1_merge_pop && !merge_lf1_req.write |-> ##RAM_LATENCY lf1_merge_rsp.valid)
+  assert property (rst_n [* SETTLE_CYCLES] |-> lf1_merge_rsp.valid == $past(
+      lf1_merge_pop && !merge_lf1_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("LF1 read response missing");
-  end
-
-  a_lf1_response_after_read :
-  assert property (lf1_merge_rsp.valid |-> $past(lf1_merge_pop && !merge_lf1_req.write, RAM_LATENCY))
-  else begin
-    chn_lookup_chk_pkg::failures++;
-    $error("LF1 response without a read");
+    $error("LF1 read response missing or without a read");
   end
 
   // ===========================================================================
@@ -97,7 +114,7 @@ module chn_l1_chk
   // ===========================================================================
 
   a_slot_latency :
-  assert property (slot_s1.valid || slot_s1.token |-> ##STAGE_CYCLES chn_lookup_chk_pkg::slot_same(
+  assert property (slot_s1.valid || slot_s1.token |-> ##STAGE_CYCLES chn_lookup_chk_pkg::slot_compare#(slot_t)::same(
       level_out.slot, $past(slot_s1, STAGE_CYCLES)
   ))
   else begin
@@ -117,6 +134,27 @@ module chn_l1_chk
   else begin
     chn_lookup_chk_pkg::failures++;
     $error("token slot left level 1 with a route or pointer");
+  end
+
+  // ===========================================================================
+  // Pointer targets
+  // ===========================================================================
+
+  // Pointers that name their stage lead from level 1 to stage 2 or deeper
+  if (STAGE_W != 0) begin : g_stage_target
+    localparam int unsigned LEAF_DATA_W = $bits(level_out.next.data);
+
+    logic [STAGE_W-1:0] target_out;
+
+    assign target_out = level_out.next.data[LEAF_DATA_W-1-:STAGE_W];
+
+    a_pointer_below :
+    assert property (level_out.slot.valid && level_out.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR} |->
+                     target_out >= STAGE_W'(2))
+    else begin
+      chn_lookup_chk_pkg::failures++;
+      $error("level-1 pointer to stage %0d", target_out);
+    end
   end
 
 endmodule

@@ -5,10 +5,20 @@
 // Checkers watch only some fields of each bundle
 // verilator lint_off UNUSEDSIGNAL
 module chn_resolve_chk
-  import chn_pkg::*;
+  import chn_pkg::TAG_W;
+  import chn_pkg::MAX_PORTS;
+  import chn_pkg::PORT_W;
+  import chn_pkg::NH_PORT_W;
+  import chn_pkg::LATENCY;
+  import chn_pkg::CYC_RESOLVE;
+  import chn_pkg::RAM_LATENCY;
 #(
     parameter int unsigned NUM_PORTS = 4,
-    parameter bit          RPF       = 1'b0
+    parameter bit          RPF       = 1'b0,
+    parameter type         slot_t    = chn_pkg::slot_t,
+    parameter type         level_t   = chn_pkg::level_t,
+    parameter type         ram_req_t = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t = chn_pkg::ram_rsp_t
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -33,6 +43,10 @@ module chn_resolve_chk
   // An rpf2 destination slot trails its request by one cycle
   localparam int unsigned RESULT_DELAY = LATENCY - CYC_RESOLVE - (RPF ? 1 : 0);
 
+  // Checks that look back over several cycles wait as many cycles after
+  // reset, because a short reset leaves older samples in $past
+  localparam int unsigned SETTLE_CYCLES = 8;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -41,8 +55,7 @@ module chn_resolve_chk
   slot_t slot;
   logic  emitted;
 
-  assign slot    = level_in.slot;
-  assign emitted = slot.valid && !(RPF && slot.src);
+  assign slot = level_in.slot;
 
   // ===========================================================================
   // Initialization
@@ -73,18 +86,21 @@ module chn_resolve_chk
     $error("default route pop without a token and a request, or a request skipped");
   end
 
-  a_def_read_response :
-  assert property (def_merge_pop && !merge_def_req.write |-> ##RAM_LATENCY def_merge_rsp.valid)
+  // No read can answer before one was popped after reset
+  a_def_no_early_response :
+  assert property (!$past(rst_n) || !$past(rst_n, 2) |-> !def_merge_rsp.valid)
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("default route read response missing");
+    $error("default route read response within two cycles of reset");
   end
 
-  a_def_response_after_read :
-  assert property (def_merge_rsp.valid |-> $past(def_merge_pop && !merge_def_req.write, RAM_LATENCY))
+  a_def_read_response :
+  assert property (rst_n [* SETTLE_CYCLES] |-> def_merge_rsp.valid == $past(
+      def_merge_pop && !merge_def_req.write, RAM_LATENCY
+  ))
   else begin
     chn_lookup_chk_pkg::failures++;
-    $error("default route response without a read");
+    $error("default route read response missing or without a read");
   end
 
   // ===========================================================================
@@ -137,7 +153,10 @@ module chn_resolve_chk
   // RPF pairing and table access
   // ===========================================================================
 
+  // An rpf2 source slot leaves no result of its own
   if (RPF) begin : g_rpf
+    assign emitted = slot.valid && !slot.src;
+
     a_destination_follows_source :
     assert property (slot.valid && !slot.src |-> $past(
         slot.valid && slot.src
@@ -178,6 +197,8 @@ module chn_resolve_chk
       $error("table request changed before its response");
     end
   end else begin : g_no_rpf
+    assign emitted = slot.valid;
+
     a_no_table_response :
     assert property (!nhport_regs_rsp_valid)
     else begin

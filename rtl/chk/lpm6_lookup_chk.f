@@ -1,7 +1,8 @@
+rtl/chk/chn_lookup_chk_pkg.sv
 rtl/chk/chn_lpm6_lookup_chk_pkg.sv
-rtl/chk/chn_lpm6_l1_chk.sv
-rtl/chk/chn_lpm6_chunk_chk.sv
-rtl/chk/chn_lpm6_resolve_chk.sv
+rtl/chk/chn_l1_chk.sv
+rtl/chk/chn_chunk_chk.sv
+rtl/chk/chn_resolve_chk.sv
 rtl/chk/chn_lpm6_fe_chk.sv
 rtl/chk/chn_lpm6_top_chk.sv
 rtl/chk/chn_lpm6_lookup_bind.sv

@@ -3,11 +3,36 @@
 // =============================================================================
 
 module chn_chunk_stage
-  import chn_pkg::*;
+  import chn_pkg::NH_W;
+  import chn_pkg::POOL_ADDR_W;
+  import chn_pkg::NODE_WORD_W;
+  import chn_pkg::CODEWORD_W;
+  import chn_pkg::OFFSET_W;
+  import chn_pkg::SPARSE_HEADS;
+  import chn_pkg::LEAVES_PER_WORD;
+  import chn_pkg::RAM_LATENCY;
+  import chn_pkg::LEAF_EMPTY;
+  import chn_pkg::LEAF_ROUTE;
+  import chn_pkg::LEAF_SPARSE_PTR;
+  import chn_pkg::LEAF_DENSE_PTR;
+  import chn_pkg::leaf_type_e;
+  import chn_pkg::code_word_t;
+  import chn_pkg::sparse_word_t;
 #(
     parameter int unsigned LEVEL       = 2,
     parameter int unsigned CHUNK_WORDS = 16384,
-    parameter int unsigned LEAF_WORDS  = 32768
+    parameter int unsigned LEAF_WORDS  = 32768,
+    parameter int unsigned LAST_LEVEL  = 3,
+    parameter int unsigned ADDR_W      = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W       = chn_pkg::LEN_W,
+    parameter int unsigned RAM_DATA_W  = chn_pkg::RAM_DATA_W,
+    parameter int unsigned STAGE_W     = 0,
+    parameter int unsigned PATH_W      = 0,
+    parameter type         level_t     = chn_pkg::level_t,
+    parameter type         route_t     = chn_pkg::route_t,
+    parameter type         leaf_t      = chn_pkg::leaf_t,
+    parameter type         ram_req_t   = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t   = chn_pkg::ram_rsp_t
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -24,12 +49,23 @@ module chn_chunk_stage
     output ram_rsp_t leaf_merge_rsp
 );
 
+  typedef leaf_t [LEAVES_PER_WORD-1:0] leaf_word_t;
+
   localparam int unsigned CHUNK_ADDR_W = $clog2(CHUNK_WORDS);
   localparam int unsigned LEAF_ADDR_W = $clog2(LEAF_WORDS);
+  localparam int unsigned LEAF_WORD_W = $bits(leaf_word_t);
+  localparam int unsigned LEAF_DATA_W = $bits(leaf_t) - $bits(leaf_type_e);
+  localparam int unsigned ROUTE_W = $bits(route_t);
   localparam int unsigned INDEX_W = POOL_ADDR_W + 2;
   localparam int unsigned COUNT_W = 5;
-  localparam int unsigned KEY_SHIFT = (LEVEL == 2) ? 8 : 0;
-  localparam int unsigned NEXT_LEVEL = (LEVEL == 2) ? 1 : 0;
+
+  // Byte LEVEL of the address is the key. With path compression (PATH_W
+  // nonzero) the cover RAM also keeps the bytes above the key, which the
+  // merge engine writes left-aligned in a PATH_W-bit field above the route.
+  localparam int unsigned KEY_LSB = ADDR_W - 8 * (LEVEL + 1);
+  localparam int unsigned PATH_BITS = (PATH_W != 0) ? 8 * LEVEL : 0;
+  localparam int unsigned COVER_W = ROUTE_W + PATH_BITS;
+  localparam bit LAST = (LEVEL == LAST_LEVEL);
 
   // ===========================================================================
   // Slot and best-route pipeline
@@ -54,8 +90,16 @@ module chn_chunk_stage
   logic   dense_t2;
   logic   dense_t3;
   route_t best_t2;
+  logic   target_t0;
 
-  assign walk_t0  = level_in.slot.valid && (level_in.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR});
+  // A pointer that names its stage sends every other lookup through
+  if (STAGE_W != 0) begin : g_stage_target
+    assign target_t0 = (level_in.next.data[LEAF_DATA_W-1-:STAGE_W] == STAGE_W'(LEVEL));
+  end else begin : g_next_target
+    assign target_t0 = 1'b1;
+  end
+
+  assign walk_t0  = level_in.slot.valid && (level_in.next.kind inside {LEAF_SPARSE_PTR, LEAF_DENSE_PTR}) && target_t0;
   assign dense_t0 = (level_in.next.kind == LEAF_DENSE_PTR);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,7 +150,7 @@ module chn_chunk_stage
   logic [CHUNK_ADDR_W-1:0] chunk_word_t0;
   logic                    token_t0;
 
-  assign dense_word_t0 = level_in.slot.addr[KEY_SHIFT+6+:2];
+  assign dense_word_t0 = level_in.slot.addr[KEY_LSB+6+:2];
   assign pointer_t0 = CHUNK_ADDR_W'(level_in.next.data);
   assign token_t0 = level_in.slot.token;
 
@@ -120,7 +164,8 @@ module chn_chunk_stage
   logic                    cover_req_en;
   logic                    cover_req_write;
   logic [CHUNK_ADDR_W-1:0] cover_req_addr;
-  logic [     ROUTE_W-1:0] cover_rdata_t2;
+  logic [     COVER_W-1:0] cover_req_wdata;
+  logic [     COVER_W-1:0] cover_rdata_t2;
 
   always_comb begin
     chunk_req_en    = walk_t0;
@@ -151,20 +196,20 @@ module chn_chunk_stage
       .req_en   (chunk_req_en),
       .req_write(chunk_req_write),
       .req_addr (chunk_req_addr),
-      .req_wdata(merge_chunk_req.wdata),
+      .req_wdata(merge_chunk_req.wdata[NODE_WORD_W-1:0]),
       .rsp_rdata(chunk_rdata_t2)
   );
 
   chn_ram_sp #(
       .DEPTH(CHUNK_WORDS),
-      .WIDTH(ROUTE_W)
+      .WIDTH(COVER_W)
   ) u_cover_ram (
       .clk      (clk),
       .rst_n    (rst_n),
       .req_en   (cover_req_en),
       .req_write(cover_req_write),
       .req_addr (cover_req_addr),
-      .req_wdata(merge_cover_req.wdata[ROUTE_W-1:0]),
+      .req_wdata(cover_req_wdata),
       .rsp_rdata(cover_rdata_t2)
   );
 
@@ -191,8 +236,7 @@ module chn_chunk_stage
       .out_data(cover_merge_rsp.valid)
   );
 
-  assign chunk_merge_rsp.rdata = chunk_rdata_t2;
-  assign cover_merge_rsp.rdata = RAM_DATA_W'(cover_rdata_t2);
+  assign chunk_merge_rsp.rdata = RAM_DATA_W'(chunk_rdata_t2);
 
   // ===========================================================================
   // Cycle t2: head search or dense popcount, cover
@@ -208,10 +252,10 @@ module chn_chunk_stage
   logic         [     COUNT_W-1:0] popcount_t2;
   logic                            unused_head_count;
 
-  assign key_t2         = level_t2.slot.addr[KEY_SHIFT+:8];
+  assign key_t2         = level_t2.slot.addr[KEY_LSB+:8];
   assign sparse_word_t2 = sparse_word_t'(chunk_rdata_t2);
   assign dense_word_t2  = code_word_t'(chunk_rdata_t2);
-  assign cover_t2       = route_t'(cover_rdata_t2);
+  assign cover_t2       = route_t'(cover_rdata_t2[ROUTE_W-1:0]);
 
   // Head 0 is always zero and never counted
   always_comb begin
@@ -233,6 +277,7 @@ module chn_chunk_stage
       .count(popcount_t2)
   );
 
+  // The cover applies whether or not the path matches
   always_comb begin
     best_t2 = level_t2.best;
     if (walk_t2 && cover_t2.valid) begin
@@ -261,6 +306,53 @@ module chn_chunk_stage
   end
 
   // ===========================================================================
+  // Path compression
+  // ===========================================================================
+
+  logic path_match_t4;
+  logic path_match_t6;
+
+  if (PATH_W != 0) begin : g_path
+    localparam int unsigned PATH_PAD = PATH_W - PATH_BITS;
+
+    logic [PATH_BITS-1:0] path_t2;
+    logic                 path_match_t2;
+    logic                 path_match_t3;
+    logic                 path_match_t5;
+    logic [   PATH_W-1:0] cover_read_path;
+
+    // The cover RAM keeps only the path bits this stage compares
+    assign cover_req_wdata = {merge_cover_req.wdata[ROUTE_W+PATH_W-1-:PATH_BITS], merge_cover_req.wdata[ROUTE_W-1:0]};
+
+    // A cover read returns the full cover word with the uncompared path bits zero
+    assign cover_read_path = PATH_W'(cover_rdata_t2[COVER_W-1:ROUTE_W]) << PATH_PAD;
+    assign cover_merge_rsp.rdata = RAM_DATA_W'({cover_read_path, cover_rdata_t2[ROUTE_W-1:0]});
+
+    assign path_t2 = cover_rdata_t2[COVER_W-1:ROUTE_W];
+    assign path_match_t2 = (path_t2 == level_t2.slot.addr[ADDR_W-1-:PATH_BITS]);
+
+    always_ff @(posedge clk) begin
+      if (walk_t2) begin
+        path_match_t3 <= path_match_t2;
+      end
+      if (walk_t3) begin
+        path_match_t4 <= path_match_t3;
+      end
+      if (walk_t4) begin
+        path_match_t5 <= path_match_t4;
+      end
+      if (walk_t5) begin
+        path_match_t6 <= path_match_t5;
+      end
+    end
+  end else begin : g_no_path
+    assign cover_req_wdata       = merge_cover_req.wdata[ROUTE_W-1:0];
+    assign cover_merge_rsp.rdata = RAM_DATA_W'(cover_rdata_t2);
+    assign path_match_t4         = 1'b1;
+    assign path_match_t6         = 1'b1;
+  end
+
+  // ===========================================================================
   // Cycle t3: leaf index
   // ===========================================================================
 
@@ -284,8 +376,9 @@ module chn_chunk_stage
 
   assign token_t4 = level_t4.slot.token;
 
+  // A lookup that missed the path reads no leaf
   always_comb begin
-    leaf_req_en    = walk_t4;
+    leaf_req_en    = walk_t4 && path_match_t4;
     leaf_req_write = 1'b0;
     leaf_req_addr  = LEAF_ADDR_W'(index_t4[INDEX_W-1:2]);
     if (token_t4) begin
@@ -345,15 +438,19 @@ module chn_chunk_stage
   assign leaf_word_t6 = leaf_word_t'(leaf_rdata_t6);
   assign leaf_t6      = leaf_word_t6[leaf_select_t6];
 
-  // A pointer read at level 3 is a table error and is taken as EMPTY
+  // A walked lookup leaves with no pointer unless the path matched and the
+  // leaf points deeper. A pointer read at the last level is a table error and
+  // is taken as EMPTY.
   always_comb begin
     level_decoded_t6 = level_t6;
     if (walk_t6) begin
       level_decoded_t6.next = '{kind: LEAF_EMPTY, data: '0};
-      if (leaf_t6.kind == LEAF_ROUTE) begin
-        level_decoded_t6.best = '{valid: 1'b1, len: leaf_t6.data[NH_W+:LEN_W], nh: leaf_t6.data[NH_W-1:0]};
-      end else if (NEXT_LEVEL != 0 && leaf_t6.kind != LEAF_EMPTY) begin
-        level_decoded_t6.next = leaf_t6;
+      if (path_match_t6) begin
+        if (leaf_t6.kind == LEAF_ROUTE) begin
+          level_decoded_t6.best = '{valid: 1'b1, len: leaf_t6.data[NH_W+:LEN_W], nh: leaf_t6.data[NH_W-1:0]};
+        end else if (!LAST && leaf_t6.kind != LEAF_EMPTY) begin
+          level_decoded_t6.next = leaf_t6;
+        end
       end
     end
   end
@@ -375,6 +472,7 @@ module chn_chunk_stage
   assign unused_req_bits = ^{
     level_in.next.data,
     merge_chunk_req.addr,
+    merge_chunk_req.wdata,
     merge_cover_req.addr,
     merge_cover_req.wdata,
     merge_leaf_req.addr,

@@ -3,10 +3,29 @@
 // =============================================================================
 
 module chn_l1_stage
-  import chn_pkg::*;
+  import chn_pkg::NH_W;
+  import chn_pkg::POOL_ADDR_W;
+  import chn_pkg::NODE_WORD_W;
+  import chn_pkg::CODEWORD_W;
+  import chn_pkg::OFFSET_W;
+  import chn_pkg::GROUPS_PER_VRF;
+  import chn_pkg::G1_INDEX_W;
+  import chn_pkg::LEAVES_PER_WORD;
+  import chn_pkg::RAM_LATENCY;
+  import chn_pkg::LEAF_EMPTY;
+  import chn_pkg::LEAF_ROUTE;
+  import chn_pkg::code_word_t;
 #(
-    parameter int unsigned NUM_VRF   = 16,
-    parameter int unsigned LF1_WORDS = 16384
+    parameter int unsigned NUM_VRF    = 16,
+    parameter int unsigned LF1_WORDS  = 16384,
+    parameter int unsigned ADDR_W     = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W      = chn_pkg::LEN_W,
+    parameter int unsigned RAM_DATA_W = chn_pkg::RAM_DATA_W,
+    parameter type         slot_t     = chn_pkg::slot_t,
+    parameter type         level_t    = chn_pkg::level_t,
+    parameter type         leaf_t     = chn_pkg::leaf_t,
+    parameter type         ram_req_t  = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t  = chn_pkg::ram_rsp_t
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -21,11 +40,18 @@ module chn_l1_stage
     output ram_rsp_t lf1_merge_rsp
 );
 
+  typedef leaf_t [LEAVES_PER_WORD-1:0] leaf_word_t;
+
   localparam int unsigned G1_WORDS = NUM_VRF * GROUPS_PER_VRF;
   localparam int unsigned G1_ADDR_W = $clog2(G1_WORDS);
   localparam int unsigned LF1_ADDR_W = $clog2(LF1_WORDS);
+  localparam int unsigned LEAF_WORD_W = $bits(leaf_word_t);
   localparam int unsigned INDEX_W = POOL_ADDR_W + 2;
   localparam int unsigned COUNT_W = 5;
+
+  // Group index, codeword select and bit select in the top 16 address bits
+  localparam int unsigned CODE_LSB = ADDR_W - G1_INDEX_W - 2;
+  localparam int unsigned BIT_LSB = ADDR_W - 16;
 
   // Single EMPTY interval at LF1 word 0
   localparam code_word_t G1_INIT_WORD = '{
@@ -105,8 +131,8 @@ module chn_l1_stage
   always_comb begin
     g1_req_en    = slot_s1.valid;
     g1_req_write = 1'b0;
-    g1_req_addr  = G1_ADDR_W'({slot_s1.vrf, slot_s1.addr[31:22]});
-    g1_req_wdata = merge_g1_req.wdata;
+    g1_req_addr  = G1_ADDR_W'({slot_s1.vrf, slot_s1.addr[ADDR_W-1-:G1_INDEX_W]});
+    g1_req_wdata = merge_g1_req.wdata[NODE_WORD_W-1:0];
     if (init_busy) begin
       g1_req_en    = 1'b1;
       g1_req_write = 1'b1;
@@ -145,7 +171,7 @@ module chn_l1_stage
       .in_data (g1_merge_pop && !merge_g1_req.write),
       .out_data(g1_merge_rsp.valid)
   );
-  assign g1_merge_rsp.rdata = g1_rdata_s3;
+  assign g1_merge_rsp.rdata = RAM_DATA_W'(g1_rdata_s3);
 
   // ===========================================================================
   // Cycle 3: codeword select and popcount
@@ -161,8 +187,8 @@ module chn_l1_stage
   logic       [POOL_ADDR_W-1:0] base_s4;
 
   assign g1_word_s3     = code_word_t'(g1_rdata_s3);
-  assign code_select_s3 = slot_s3.addr[21:20];
-  assign bit_select_s3  = slot_s3.addr[19:16];
+  assign code_select_s3 = slot_s3.addr[CODE_LSB+:2];
+  assign bit_select_s3  = slot_s3.addr[BIT_LSB+:4];
   assign code_masked_s3 = g1_word_s3.codeword[code_select_s3] & ({CODEWORD_W{1'b1}} >> (4'd15 - bit_select_s3));
 
   chn_popcount16 u_popcount (
@@ -204,7 +230,7 @@ module chn_l1_stage
     lf1_req_en    = slot_s5.valid;
     lf1_req_write = 1'b0;
     lf1_req_addr  = LF1_ADDR_W'(index_s5[INDEX_W-1:2]);
-    lf1_req_wdata = LEAF_WORD_W'(merge_lf1_req.wdata);
+    lf1_req_wdata = merge_lf1_req.wdata[LEAF_WORD_W-1:0];
     if (init_lf1_pending) begin
       lf1_req_en    = 1'b1;
       lf1_req_write = 1'b1;
@@ -294,6 +320,6 @@ module chn_l1_stage
 
   logic unused_req_bits;
 
-  assign unused_req_bits = ^{merge_g1_req.addr, merge_lf1_req.addr, merge_lf1_req.wdata};
+  assign unused_req_bits = ^{merge_g1_req.addr, merge_g1_req.wdata, merge_lf1_req.addr, merge_lf1_req.wdata};
 
 endmodule

@@ -3,11 +3,26 @@
 // =============================================================================
 
 module chn_resolve
-  import chn_pkg::*;
+  import chn_pkg::VRF_W;
+  import chn_pkg::NH_W;
+  import chn_pkg::TAG_W;
+  import chn_pkg::IN_PORT_W;
+  import chn_pkg::MAX_PORTS;
+  import chn_pkg::PORT_W;
+  import chn_pkg::NH_PORT_ENTRIES;
+  import chn_pkg::NH_PORT_W;
 #(
-    parameter int unsigned NUM_PORTS = 4,
-    parameter bit          RPF       = 1'b0,
-    parameter int unsigned NUM_VRF   = 16
+    parameter int unsigned NUM_PORTS   = 4,
+    parameter bit          RPF         = 1'b0,
+    parameter int unsigned NUM_VRF     = 16,
+    parameter int unsigned LEN_W       = chn_pkg::LEN_W,
+    parameter int unsigned RAM_DATA_W  = chn_pkg::RAM_DATA_W,
+    parameter type         slot_t      = chn_pkg::slot_t,
+    parameter type         level_t     = chn_pkg::level_t,
+    parameter type         route_t     = chn_pkg::route_t,
+    parameter type         delta_hit_t = chn_pkg::delta_hit_t,
+    parameter type         ram_req_t   = chn_pkg::ram_req_t,
+    parameter type         ram_rsp_t   = chn_pkg::ram_rsp_t
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -43,6 +58,10 @@ module chn_resolve
 
   localparam int unsigned NHPORT_ADDR_W = $clog2(NH_PORT_ENTRIES);
   localparam int unsigned DEF_INDEX_W = (NUM_VRF > 1) ? $clog2(NUM_VRF) : 1;
+  localparam int unsigned ROUTE_W = $bits(route_t);
+
+  // Suffixes count the IPv4 engine's cycles. The IPv6 engine runs the same
+  // four cycles from its own resolve cycle on.
 
   // ===========================================================================
   // Default routes
@@ -140,11 +159,12 @@ module chn_resolve
   stage_t stage_s23;
   stage_t stage_s24;
   stage_t stage_s25;
+  logic   strict_s22;
 
   assign stage_s22 = '{
           slot: slot_s22,
           result: result_s22,
-          strict: slot_s22.rpf_strict,
+          strict: strict_s22,
           loose_pass: result_s22.valid && (result_s22.len != '0)
       };
 
@@ -189,6 +209,7 @@ module chn_resolve
     logic                     regs_busy;
     logic                     port_match_s25;
 
+    assign strict_s22      = slot_s22.rpf_strict;
     assign source_read_s22 = slot_s22.valid && slot_s22.src;
     assign regs_busy       = regs_serve_q1 || regs_serve_q2 || regs_rsp_q3;
     assign regs_serve      = !init_busy && !source_read_s22 && regs_nhport_req_valid && !regs_busy;
@@ -280,6 +301,8 @@ module chn_resolve
       end
     end
 
+    // The slot of an engine without RPF has no strict flag
+    assign strict_s22            = 1'b0;
     assign nhport_regs_rsp_valid = 1'b0;
     assign nhport_regs_rsp_rdata = '0;
     assign emit_stage            = stage_s25;

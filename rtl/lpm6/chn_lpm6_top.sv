@@ -193,9 +193,17 @@ module chn_lpm6_top
   // Trie stages
   // ===========================================================================
 
-  chn_lpm6_l1_stage #(
-      .NUM_VRF  (NUM_VRF),
-      .LF1_WORDS(LF1_WORDS)
+  chn_l1_stage #(
+      .NUM_VRF   (NUM_VRF),
+      .LF1_WORDS (LF1_WORDS),
+      .ADDR_W    (L6_ADDR_W),
+      .LEN_W     (L6_LEN_W),
+      .RAM_DATA_W(L6_RAM_DATA_W),
+      .slot_t    (l6_slot_t),
+      .level_t   (l6_level_t),
+      .leaf_t    (l6_leaf_t),
+      .ram_req_t (l6_ram_req_t),
+      .ram_rsp_t (l6_ram_rsp_t)
   ) u_l1_stage (
       .clk          (clk),
       .rst_n        (rst_n_sync),
@@ -211,10 +219,21 @@ module chn_lpm6_top
   );
 
   for (genvar k = L6_FIRST_CHUNK; k <= L6_STAGES; k++) begin : g_stage
-    chn_lpm6_chunk_stage #(
-        .STAGE      (k),
+    chn_chunk_stage #(
+        .LEVEL      (k),
         .CHUNK_WORDS(l6_pool_words(2 * k - 3, POOL_SHIFT)),
-        .LEAF_WORDS (l6_pool_words(2 * k - 2, POOL_SHIFT))
+        .LEAF_WORDS (l6_pool_words(2 * k - 2, POOL_SHIFT)),
+        .LAST_LEVEL (L6_STAGES),
+        .ADDR_W     (L6_ADDR_W),
+        .LEN_W      (L6_LEN_W),
+        .RAM_DATA_W (L6_RAM_DATA_W),
+        .STAGE_W    (L6_STAGE_W),
+        .PATH_W     (L6_PATH_W),
+        .level_t    (l6_level_t),
+        .route_t    (l6_route_t),
+        .leaf_t     (l6_leaf_t),
+        .ram_req_t  (l6_ram_req_t),
+        .ram_rsp_t  (l6_ram_rsp_t)
     ) u_chunk_stage (
         .clk            (clk),
         .rst_n          (rst_n_sync),
@@ -236,23 +255,44 @@ module chn_lpm6_top
   // Resolution
   // ===========================================================================
 
-  chn_lpm6_resolve #(
-      .NUM_VRF(NUM_VRF)
+  // The IPv6 engine has no RPF verdict and no next-hop-to-port table
+  chn_resolve #(
+      .NUM_PORTS  (L6_PORTS),
+      .RPF        (1'b0),
+      .NUM_VRF    (NUM_VRF),
+      .LEN_W      (L6_LEN_W),
+      .RAM_DATA_W (L6_RAM_DATA_W),
+      .slot_t     (l6_slot_t),
+      .level_t    (l6_level_t),
+      .route_t    (l6_route_t),
+      .delta_hit_t(l6_delta_hit_t),
+      .ram_req_t  (l6_ram_req_t),
+      .ram_rsp_t  (l6_ram_rsp_t)
   ) u_resolve (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .init_done       (resolve_init_done),
-      .level_in        (stage_level[L6_STAGES]),
-      .delta_hit       (delta_hit),
-      .merge_def_req   (merge_ram_req[L6_RAM_DEF]),
-      .def_merge_pop   (ram_merge_pop[L6_RAM_DEF]),
-      .def_merge_rsp   (ram_merge_rsp[L6_RAM_DEF]),
-      .lookup_rsp_valid(lookup_rsp_valid),
-      .lookup_rsp_hit  (lookup_rsp_hit),
-      .lookup_rsp_nh   (lookup_rsp_nh),
-      .lookup_rsp_len  (lookup_rsp_len),
-      .lookup_rsp_tag  (lookup_rsp_tag),
-      .resolve_regs_hit(resolve_regs_hit)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .init_done            (resolve_init_done),
+      .level_in             (stage_level[L6_STAGES]),
+      .delta_hit            (delta_hit),
+      .merge_def_req        (merge_ram_req[L6_RAM_DEF]),
+      .def_merge_pop        (ram_merge_pop[L6_RAM_DEF]),
+      .def_merge_rsp        (ram_merge_rsp[L6_RAM_DEF]),
+      .regs_nhport_req_valid(1'b0),
+      .regs_nhport_req_write(1'b0),
+      .regs_nhport_req_addr ('0),
+      .regs_nhport_req_wdata('0),
+      .lookup_rsp_valid     (lookup_rsp_valid),
+      .lookup_rsp_hit       (lookup_rsp_hit),
+      .lookup_rsp_nh        (lookup_rsp_nh),
+      .lookup_rsp_len       (lookup_rsp_len),
+      .lookup_rsp_tag       (lookup_rsp_tag),
+      .resolve_regs_hit     (resolve_regs_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .nhport_regs_rsp_valid(),
+      .nhport_regs_rsp_rdata(),
+      .lookup_rsp_rpf_pass  (),
+      .resolve_regs_rpf_fail()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ===========================================================================

@@ -1,5 +1,5 @@
 rtl/lpm6/chn_lpm6_fe.sv
-rtl/lpm6/chn_lpm6_l1_stage.sv
-rtl/lpm6/chn_lpm6_chunk_stage.sv
-rtl/lpm6/chn_lpm6_resolve.sv
+rtl/lookup/chn_l1_stage.sv
+rtl/lookup/chn_chunk_stage.sv
+rtl/lookup/chn_resolve.sv
 rtl/lpm6/chn_lpm6_regs.sv

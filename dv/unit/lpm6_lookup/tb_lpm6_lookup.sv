@@ -66,9 +66,17 @@ module tb;
   l6_ram_rsp_t [L6_NUM_RAMS-1:0] ram_merge_rsp;
   logic                          init_done;
 
-  chn_lpm6_l1_stage #(
-      .NUM_VRF  (NUM_VRF),
-      .LF1_WORDS(LF1_WORDS)
+  chn_l1_stage #(
+      .NUM_VRF   (NUM_VRF),
+      .LF1_WORDS (LF1_WORDS),
+      .ADDR_W    (L6_ADDR_W),
+      .LEN_W     (L6_LEN_W),
+      .RAM_DATA_W(L6_RAM_DATA_W),
+      .slot_t    (l6_slot_t),
+      .level_t   (l6_level_t),
+      .leaf_t    (l6_leaf_t),
+      .ram_req_t (l6_ram_req_t),
+      .ram_rsp_t (l6_ram_rsp_t)
   ) u_l1_stage (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -84,10 +92,21 @@ module tb;
   );
 
   for (genvar k = L6_FIRST_CHUNK; k <= L6_STAGES; k++) begin : g_stage
-    chn_lpm6_chunk_stage #(
-        .STAGE      (k),
+    chn_chunk_stage #(
+        .LEVEL      (k),
         .CHUNK_WORDS(CHUNK_WORDS),
-        .LEAF_WORDS (LEAF_WORDS)
+        .LEAF_WORDS (LEAF_WORDS),
+        .LAST_LEVEL (L6_STAGES),
+        .ADDR_W     (L6_ADDR_W),
+        .LEN_W      (L6_LEN_W),
+        .RAM_DATA_W (L6_RAM_DATA_W),
+        .STAGE_W    (L6_STAGE_W),
+        .PATH_W     (L6_PATH_W),
+        .level_t    (l6_level_t),
+        .route_t    (l6_route_t),
+        .leaf_t     (l6_leaf_t),
+        .ram_req_t  (l6_ram_req_t),
+        .ram_rsp_t  (l6_ram_rsp_t)
     ) u_chunk_stage (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -708,7 +727,7 @@ module tb;
   // Checker assertion failures count as failed checks
   task automatic finish_run();
     int unsigned failed;
-    failed = fail_count + chn_lpm6_lookup_chk_pkg::failures;
+    failed = fail_count + chn_lookup_chk_pkg::failures;
     $display("%0d passed, %0d failed", pass_count, failed);
     if (failed != 0) begin
       $error("lpm6 lookup unit test failed");
