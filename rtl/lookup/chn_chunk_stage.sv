@@ -10,7 +10,6 @@ module chn_chunk_stage
   import chn_pkg::OFFSET_W;
   import chn_pkg::SPARSE_HEADS;
   import chn_pkg::LEAVES_PER_WORD;
-  import chn_pkg::RAM_LATENCY;
   import chn_pkg::LEAF_EMPTY;
   import chn_pkg::LEAF_ROUTE;
   import chn_pkg::LEAF_SPARSE_PTR;
@@ -187,53 +186,34 @@ module chn_chunk_stage
   assign chunk_merge_pop = token_t0 && merge_chunk_req.valid;
   assign cover_merge_pop = token_t0 && merge_cover_req.valid;
 
-  chn_ram_sp #(
+  chn_trie_ram #(
       .DEPTH(CHUNK_WORDS),
       .WIDTH(NODE_WORD_W)
   ) u_chunk_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_en   (chunk_req_en),
-      .req_write(chunk_req_write),
-      .req_addr (chunk_req_addr),
-      .req_wdata(merge_chunk_req.wdata[NODE_WORD_W-1:0]),
-      .rsp_rdata(chunk_rdata_t2)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_en         (chunk_req_en),
+      .req_write      (chunk_req_write),
+      .req_addr       (chunk_req_addr),
+      .req_wdata      (merge_chunk_req.wdata[NODE_WORD_W-1:0]),
+      .rsp_rdata      (chunk_rdata_t2),
+      .merge_read     (chunk_merge_pop && !merge_chunk_req.write),
+      .merge_rsp_valid(chunk_merge_rsp.valid)
   );
 
-  chn_ram_sp #(
+  chn_trie_ram #(
       .DEPTH(CHUNK_WORDS),
       .WIDTH(COVER_W)
   ) u_cover_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_en   (cover_req_en),
-      .req_write(cover_req_write),
-      .req_addr (cover_req_addr),
-      .req_wdata(cover_req_wdata),
-      .rsp_rdata(cover_rdata_t2)
-  );
-
-  // Chunk and cover merge reads
-  chn_delay #(
-      .WIDTH   (1),
-      .CYCLES  (RAM_LATENCY),
-      .RESET_EN(1'b1)
-  ) u_chunk_read_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (chunk_merge_pop && !merge_chunk_req.write),
-      .out_data(chunk_merge_rsp.valid)
-  );
-
-  chn_delay #(
-      .WIDTH   (1),
-      .CYCLES  (RAM_LATENCY),
-      .RESET_EN(1'b1)
-  ) u_cover_read_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (cover_merge_pop && !merge_cover_req.write),
-      .out_data(cover_merge_rsp.valid)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_en         (cover_req_en),
+      .req_write      (cover_req_write),
+      .req_addr       (cover_req_addr),
+      .req_wdata      (cover_req_wdata),
+      .rsp_rdata      (cover_rdata_t2),
+      .merge_read     (cover_merge_pop && !merge_cover_req.write),
+      .merge_rsp_valid(cover_merge_rsp.valid)
   );
 
   assign chunk_merge_rsp.rdata = RAM_DATA_W'(chunk_rdata_t2);
@@ -390,30 +370,21 @@ module chn_chunk_stage
 
   assign leaf_merge_pop = token_t4 && merge_leaf_req.valid;
 
-  chn_ram_sp #(
+  chn_trie_ram #(
       .DEPTH(LEAF_WORDS),
       .WIDTH(LEAF_WORD_W)
   ) u_leaf_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_en   (leaf_req_en),
-      .req_write(leaf_req_write),
-      .req_addr (leaf_req_addr),
-      .req_wdata(merge_leaf_req.wdata[LEAF_WORD_W-1:0]),
-      .rsp_rdata(leaf_rdata_t6)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_en         (leaf_req_en),
+      .req_write      (leaf_req_write),
+      .req_addr       (leaf_req_addr),
+      .req_wdata      (merge_leaf_req.wdata[LEAF_WORD_W-1:0]),
+      .rsp_rdata      (leaf_rdata_t6),
+      .merge_read     (leaf_merge_pop && !merge_leaf_req.write),
+      .merge_rsp_valid(leaf_merge_rsp.valid)
   );
 
-  // Leaf merge reads
-  chn_delay #(
-      .WIDTH   (1),
-      .CYCLES  (RAM_LATENCY),
-      .RESET_EN(1'b1)
-  ) u_leaf_read_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (leaf_merge_pop && !merge_leaf_req.write),
-      .out_data(leaf_merge_rsp.valid)
-  );
   assign leaf_merge_rsp.rdata = RAM_DATA_W'(leaf_rdata_t6);
 
   // ===========================================================================

@@ -11,7 +11,6 @@ module chn_l1_stage
   import chn_pkg::GROUPS_PER_VRF;
   import chn_pkg::G1_INDEX_W;
   import chn_pkg::LEAVES_PER_WORD;
-  import chn_pkg::RAM_LATENCY;
   import chn_pkg::LEAF_EMPTY;
   import chn_pkg::LEAF_ROUTE;
   import chn_pkg::code_word_t;
@@ -147,30 +146,21 @@ module chn_l1_stage
 
   assign g1_merge_pop = slot_s1.token && merge_g1_req.valid;
 
-  chn_ram_sp #(
+  chn_trie_ram #(
       .DEPTH(G1_WORDS),
       .WIDTH(NODE_WORD_W)
   ) u_g1_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_en   (g1_req_en),
-      .req_write(g1_req_write),
-      .req_addr (g1_req_addr),
-      .req_wdata(g1_req_wdata),
-      .rsp_rdata(g1_rdata_s3)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_en         (g1_req_en),
+      .req_write      (g1_req_write),
+      .req_addr       (g1_req_addr),
+      .req_wdata      (g1_req_wdata),
+      .rsp_rdata      (g1_rdata_s3),
+      .merge_read     (g1_merge_pop && !merge_g1_req.write),
+      .merge_rsp_valid(g1_merge_rsp.valid)
   );
 
-  // G1 merge reads
-  chn_delay #(
-      .WIDTH   (1),
-      .CYCLES  (RAM_LATENCY),
-      .RESET_EN(1'b1)
-  ) u_g1_read_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (g1_merge_pop && !merge_g1_req.write),
-      .out_data(g1_merge_rsp.valid)
-  );
   assign g1_merge_rsp.rdata = RAM_DATA_W'(g1_rdata_s3);
 
   // ===========================================================================
@@ -245,30 +235,21 @@ module chn_l1_stage
 
   assign lf1_merge_pop = slot_s5.token && merge_lf1_req.valid;
 
-  chn_ram_sp #(
+  chn_trie_ram #(
       .DEPTH(LF1_WORDS),
       .WIDTH(LEAF_WORD_W)
   ) u_lf1_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_en   (lf1_req_en),
-      .req_write(lf1_req_write),
-      .req_addr (lf1_req_addr),
-      .req_wdata(lf1_req_wdata),
-      .rsp_rdata(lf1_rdata_s7)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_en         (lf1_req_en),
+      .req_write      (lf1_req_write),
+      .req_addr       (lf1_req_addr),
+      .req_wdata      (lf1_req_wdata),
+      .rsp_rdata      (lf1_rdata_s7),
+      .merge_read     (lf1_merge_pop && !merge_lf1_req.write),
+      .merge_rsp_valid(lf1_merge_rsp.valid)
   );
 
-  // LF1 merge reads
-  chn_delay #(
-      .WIDTH   (1),
-      .CYCLES  (RAM_LATENCY),
-      .RESET_EN(1'b1)
-  ) u_lf1_read_delay (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_data (lf1_merge_pop && !merge_lf1_req.write),
-      .out_data(lf1_merge_rsp.valid)
-  );
   assign lf1_merge_rsp.rdata = RAM_DATA_W'(lf1_rdata_s7);
 
   // ===========================================================================

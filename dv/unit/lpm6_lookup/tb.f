@@ -4,6 +4,7 @@ rtl/common/chn_ram_sp.sv
 rtl/common/chn_delay.sv
 dv/models/fakeram7_2048x39.sv
 rtl/lookup/chn_popcount16.sv
+rtl/lookup/chn_trie_ram.sv
 rtl/lookup/chn_l1_stage.sv
 rtl/lookup/chn_chunk_stage.sv
 rtl/chk/chn_lookup_chk_pkg.sv
