@@ -24,9 +24,9 @@ Specification.
    Unit                          Function
    ============================  ==================================================
    ``chn_lpm6_fe``               four port queues, DWRR, credits, merge slots
-   ``chn_lpm6_l1_stage``         group words, popcount, LF1 leaves
-   ``chn_lpm6_chunk_stage``      stages 2 to 15, path compare, cover and leaf
-   ``chn_lpm6_resolve``          delta rule, default routes, results in order
+   ``chn_l1_stage``              group words, popcount, LF1 leaves
+   ``chn_chunk_stage``           stages 2 to 15, path compare, cover and leaf
+   ``chn_resolve``               delta rule, default routes, results in order
    ``chn_lpm6_cmd_parse``        two-beat command frames
    ``chn_lpm6_upd_proc``         validation, per-VRF queues, decisions, status
    ``chn_lpm6_delta_buf``        256 entries, commit, fallback rewrite, match
@@ -48,11 +48,17 @@ take the IPv4 units' protocols unchanged.
 The lookup side of the IPv6 engine is one pipeline that takes a slot per clock
 from the front end (``chn_lpm6_fe``) and returns every lookup's result exactly
 110 cycles after its accept cycle. A slot holds a lookup, a merge token or
-nothing. A lookup passes the level-1 stage (``chn_lpm6_l1_stage``), fourteen
-chunk stages (``chn_lpm6_chunk_stage``, ``STAGE`` 2 to 15) and the resolve
-stage (``chn_lpm6_resolve``). The pipeline never stalls, and every lookup
+nothing. A lookup passes the level-1 stage (``chn_l1_stage``), fourteen
+chunk stages (``chn_chunk_stage``, ``LEVEL`` 2 to 15) and the resolve
+stage (``chn_resolve``). The pipeline never stalls, and every lookup
 passes every stage, whether or not its path reaches it. The register file
 (``chn_lpm6_regs``) and the top (``chn_lpm6_top``) complete the lookup side.
+
+The three stages are the IPv4 engine's units, instanced with the IPv6 types,
+the 128-bit address, the 8-bit length and the 144-bit RAM word as parameters.
+The chunk stage builds its stage check and path compare only when
+``STAGE_W`` and ``PATH_W`` are nonzero, as they are here, and the resolve
+stage is built without RPF (``RPF`` 0), so its table ports are tied off.
 
 The modules and the state each one owns are listed below.
 
@@ -64,11 +70,11 @@ The modules and the state each one owns are listed below.
    * - ``chn_lpm6_fe``
      - four 8-deep port queues (``chn_fe_port``), result credits, merge slot
        counter (``chn_fe_share``), weighted arbiter (``chn_fe_arb``)
-   * - ``chn_lpm6_l1_stage``
+   * - ``chn_l1_stage``
      - G1 (``NUM_VRF`` × 1,024 words of 104 bits), LF1, table initialization
-   * - ``chn_lpm6_chunk_stage``
+   * - ``chn_chunk_stage``
      - C_k, COV_k and LF_k of its stage
-   * - ``chn_lpm6_resolve``
+   * - ``chn_resolve``
      - default routes (RAM_DEF), result registers of the four ports
    * - ``chn_lpm6_regs``
      - APB4 registers, event counters, route counts, pool query select
@@ -136,7 +142,7 @@ one flop.
 -------------
 
 A chunk stage walks a lookup whose next leaf is a SPARSE_PTR or DENSE_PTR with
-``stage`` equal to its own ``STAGE``, and passes every other slot through
+``stage`` equal to its own ``LEVEL``, and passes every other slot through
 unchanged. A walked lookup takes the chunk's cover as its best match when the
 cover is valid, whether or not the path matches. On a path match it then takes
 the chunk's leaf: a ROUTE replaces the best match, and a pointer becomes the
@@ -283,9 +289,11 @@ command stream become ready after that.
 2.9 Checkers
 ------------
 
-The bound checkers of the lookup side are listed below. They count their
-failures in ``chn_lpm6_lookup_chk_pkg::failures``, which the testbenches add
-to their own.
+The bound checkers of the lookup side are listed below. The stage checkers
+are the IPv4 engine's, bound with the IPv6 types, and count their failures in
+``chn_lookup_chk_pkg::failures``. The front end and top checkers count theirs
+in ``chn_lpm6_lookup_chk_pkg::failures``. Every failure also raises an error,
+which fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -297,18 +305,20 @@ to their own.
        ``CREDITS`` and a grant only with a credit, one grant a slot, the slot
        follows the grant, merge token only when wanted and within
        MERGE_SHARE + 1 cycles of waiting, ready low before initialization
-   * - ``chn_lpm6_l1_chk``
+   * - ``chn_l1_chk``
      - G1 and LF1 pops exactly on a token with a request, read responses two
        cycles after a read pop, output slot 7 cycles after the input slot,
-       no slot before initialization, pointers only to stages 2 to 15
-   * - ``chn_lpm6_chunk_chk``
+       no slot before initialization, initialization done held, no route or
+       pointer on a token slot, pointers only to stages 2 to 15
+   * - ``chn_chunk_chk``
      - pops and responses of C_k, COV_k and LF_k, 7-cycle slot latency for
        lookups and tokens, pass-through of every lookup not walked, pointers
        only to deeper stages, no pointer after a path miss, no pointer out of
        stage 15
-   * - ``chn_lpm6_resolve_chk``
-     - DEF pop and response, one result port at a time, result exactly 4
-       cycles after the resolve cycle with that slot's tag, hit event
+   * - ``chn_resolve_chk``
+     - no slot before initialization, DEF pop and response, one result port
+       at a time, result exactly 4 cycles after the resolve cycle with that
+       slot's tag, hit event, no table response and no RPF verdict
    * - ``chn_lpm6_top_chk``
      - result exactly 110 cycles after acceptance with the accepted slot's
        tag (so in order on each port), lookups in flight within the port's
