@@ -28,10 +28,10 @@ The units and the modules that implement them are listed below.
      - ``chn_fe``
      - port queues, arbiter, result credits, merge slot counter
    * - Level-1 stage
-     - ``chn_l1_stage``
+     - ``chn_l1_stage``, ``chn_trie_ram``
      - G1 (``NUM_VRF`` × 1,024 × 104) and LF1 RAMs, table initialization
    * - Chunk stage (levels 2 and 3)
-     - ``chn_chunk_stage``
+     - ``chn_chunk_stage``, ``chn_trie_ram``
      - chunk, cover and leaf RAMs of its level
    * - Resolve stage
      - ``chn_resolve``
