@@ -416,3 +416,53 @@ test that the review record names.
      - A frame of several beats is answered once, early.
      - ``test_command_errors``, maintenance engine unit testbench
      - ``chn_ecmp_maint_chk.c_malformed_frame``
+
+4. Unit Testbench
+=================
+
+4.1 Timing
+----------
+
+The maintenance engine testbench gives the same stimulus, cycle for cycle, on
+the simulator and on Verilator, so that its checks and its coverage run agree.
+It keeps three rules for that purpose.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Reason
+   * - One clocked process drives the command stream, and the cases only
+       queue beats for it.
+     - No signal is assigned twice in one time step.
+   * - Clocked processes act on the rising edge. The cases act on the
+       falling edge, after the statuses of that edge are judged.
+     - No case changes a setting at the edge on which a clocked process reads
+       it, and the cases read the reference after every status has been
+       applied to it.
+   * - Every process draws its random numbers from a generator of its own,
+       seeded from ``+seed=N`` (1 by default).
+     - The numbers depend neither on the simulator nor on the order in which
+       it runs the processes of one edge.
+
+``+trace=FILE`` writes one line a cycle with the stream handshakes, the table
+accesses and their returns, and the engine's state. Two runs with the same
+seed can be compared with ``diff`` after unknown bits are read as 0.
+
+4.2 Earlier Fault
+-----------------
+
+An earlier version of the testbench passed on the simulator and failed on
+Verilator, where commands were never answered, the queue-full case saw one
+command taken and refusals were never given. The engine was not at fault. The
+testbench sent each beat from a task that raised ``cmd_tvalid``, waited for
+the transfer, lowered it and, for a following beat, raised it again in the
+same time step. Verilator 5.052 keeps the first of two nonblocking assignments
+that a process with event controls makes to one variable in one time step, so
+the following beat was dropped while the task took it as sent. A dropped last
+beat left the engine and the monitor inside a frame, which no later command
+closed. That version also drew its stimulus with ``$urandom``, whose numbers
+differ between simulators, changed settings at the rising edge that the
+clocked processes read, and let the status judge and the cases meet at the
+falling edge in an undefined order.

@@ -86,6 +86,66 @@ module tb;
     $error("[%0d] %s", cycle, message);
   endfunction
 
+  // ===========================================================================
+  // Random streams
+  // ===========================================================================
+
+  // Each process draws from a generator of its own, so the stimulus does not
+  // depend on the simulator's random functions or on the order in which it
+  // runs the processes of one edge. The run's seed comes from +seed=N.
+  // The states are kept in an array because Verilator 5.052 took a lone
+  // variable that one process updates through a function for a local of that
+  // process, and dropped the seed written from the initial block.
+  typedef enum int unsigned {
+    STREAM_STIM,
+    STREAM_READY,
+    STREAM_SLOT,
+    STREAM_FILL,
+    STREAM_DRIVE,
+    STREAMS
+  } stream_e;
+
+  int unsigned     run_seed;
+  longint unsigned random_state[STREAMS];
+
+  function automatic longint unsigned seeded(input int unsigned value, input stream_e stream);
+    return ({32'(value), 32'(stream)} + 1) * 64'h9E37_79B9_7F4A_7C15;
+  endfunction
+
+  // xorshift64*
+  function automatic int unsigned random_next(input stream_e stream);
+    longint unsigned state;
+    state                = random_state[stream];
+    state                = state ^ (state >> 12);
+    state                = state ^ (state << 25);
+    state                = state ^ (state >> 27);
+    random_state[stream] = state;
+    return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic int unsigned random_stim();
+    return random_next(STREAM_STIM);
+  endfunction
+
+  // Restarts the stimulus stream, so that a case draws the same numbers
+  // whatever ran before it
+  function automatic void reseed_stim(input int unsigned case_seed);
+    random_state[STREAM_STIM] = seeded(run_seed * 65536 + case_seed, STREAM_STIM);
+  endfunction
+
+  function automatic logic [ECMP_CMD_W-1:0] random_beat(input stream_e stream);
+    logic [ECMP_CMD_W-1:0] beat;
+    for (int word = 0; word < ECMP_CMD_W / 32; word++) beat[32*word+:32] = random_next(stream);
+    return beat;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", run_seed)) run_seed = 1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      random_state[stream] = seeded(run_seed, stream_e'(stream));
+    end
+  end
+
   initial begin
     #(2 * WATCHDOG);
     $error("watchdog expired at cycle %0d", cycle);
@@ -98,6 +158,7 @@ module tb;
   `include "tb_ecmp_maint_check.svh"
   `include "tb_ecmp_maint_drive.svh"
   `include "tb_ecmp_maint_cases.svh"
+  `include "tb_ecmp_maint_trace.svh"
 
   // ===========================================================================
   // Main
@@ -113,20 +174,17 @@ module tb;
     sts_hold          = 1'b0;
     gap_percent       = 0;
     cfg_group_base    = DEFAULT_GROUP_BASE;
-    cmd_tvalid        = 1'b0;
-    cmd_tdata         = '0;
-    cmd_tlast         = 1'b0;
     next_seq          = 16'h100;
     ram_fill_random();
     ref_reset();
-    repeat (4) @(posedge clk);
+    repeat (4) settle();
     rst_n <= 1'b1;
     wait_init();
 
     run_cases();
 
     wait_idle();
-    repeat (DRAIN + 4) @(posedge clk);
+    repeat (DRAIN + 4) settle();
     if (frame_q.size() != 0) fail($sformatf("%0d commands never answered", frame_q.size()));
     print_figures();
     $display("%0d passed, %0d failed", passed, failed);

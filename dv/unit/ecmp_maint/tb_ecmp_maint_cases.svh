@@ -65,14 +65,14 @@
 
     // The range check takes the GROUP_BASE of the transfer cycle
     cfg_group_base <= 14'h0400;
-    @(posedge clk);
+    settle();
     run(ECMP_ADD, 9, 0, 16'h3C01);
     run(ECMP_ADD, 9, 0, 16'h0401);
     run(ECMP_REMOVE, 9, 0, 16'h3C01);
     run(ECMP_REPLACE, 9, 0, member_nh(1), 16'h07FF);
     run(ECMP_REPLACE, 9, 0, member_nh(1), 16'h0800);
     cfg_group_base <= DEFAULT_GROUP_BASE;
-    @(posedge clk);
+    settle();
     run(ECMP_DESTROY, 9);
   endtask
 
@@ -191,10 +191,8 @@
     int unsigned held;
     $display("[%0d] case: command queue full under status backpressure", cycle);
     sts_hold = 1'b1;
-    fork
-      for (int i = 0; i < 12; i++) send(ECMP_DESTROY, 60 + i);
-    join_none
-    repeat (400) @(posedge clk);
+    for (int i = 0; i < 12; i++) send(ECMP_DESTROY, 60 + i);
+    repeat (400) settle();
     held = frame_q.size();
     if ((held != CMD_QUEUE_DEPTH) || cmd_tready) begin
       fail($sformatf("status held: %0d commands taken, cmd_tready %0d", held, cmd_tready));
@@ -202,7 +200,6 @@
       passed++;
     end
     sts_hold = 1'b0;
-    wait fork;
     wait_idle();
   endtask
 
@@ -233,11 +230,11 @@
     send(ECMP_CREATE, 13, 64);
     wait_idle();
     for (int round = 0; round < 60; round++) begin
-      repeat (3) send(ECMP_DESTROY, $urandom % GROUPS);
-      size_class = $urandom % 4;
-      g          = $urandom % GROUPS;
+      repeat (3) send(ECMP_DESTROY, random_stim() % GROUPS);
+      size_class = random_stim() % 4;
+      g          = random_stim() % GROUPS;
       send(ECMP_CREATE, g, 64 << size_class);
-      send(ECMP_CREATE, (g + 1) % GROUPS, 64 << ($urandom % 3));
+      send(ECMP_CREATE, (g + 1) % GROUPS, 64 << (random_stim() % 3));
       if (round % 10 == 0) send(ECMP_ADD, g, 0, member_nh(round));
     end
     wait_idle();
@@ -263,7 +260,7 @@
     send(ECMP_CREATE, 71, 64);
     writes = 0;
     for (int wait_cycles = 0; writes < 40; wait_cycles++) begin
-      @(posedge clk);
+      settle();
       if (fe_maint_grant && (maint_fe_req.op == MAINT_BUCKET_WRITE)) writes++;
       if (wait_cycles > IDLE_TIMEOUT) begin
         fail("no rewrite pass to reset in");
@@ -273,31 +270,26 @@
 
     // The next command waits on the stream through reset and initialization
     rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (3) settle();
     ref_reset();
-    cmd_tvalid <= 1'b1;
-    cmd_tdata  <= beat_of(ECMP_CREATE, 70, 64);
-    cmd_tlast  <= 1'b1;
-    rst_n      <= 1'b1;
+    send(ECMP_CREATE, 70, 64);
+    rst_n <= 1'b1;
     wait_init();
     ready_wait = 0;
     while (!cmd_tready) begin
-      @(posedge clk);
+      settle();
       ready_wait++;
     end
     if (ready_wait > 2) fail($sformatf("cmd_tready rose %0d cycles after initialization", ready_wait));
-    cmd_tvalid <= 1'b0;
-    cmd_tlast  <= 1'b0;
     wait_idle();
     run(ECMP_ADD, 70, 0, member_nh(4));
     run(ECMP_CREATE, 72, 64);
 
     // A reset with statuses waiting and the queue full
     sts_hold = 1'b1;
-    fork
-      for (int i = 0; i < 6; i++) send(ECMP_ADD, 72, 0, member_nh(10 + i));
-    join
-    repeat (200) @(posedge clk);
+    for (int i = 0; i < 6; i++) send(ECMP_ADD, 72, 0, member_nh(10 + i));
+    wait_sent();
+    repeat (200) settle();
     reset_engine();
     sts_hold = 1'b0;
     run(ECMP_CREATE, 72, 64);
@@ -309,13 +301,13 @@
   task automatic case_reset_random();
     int unsigned pick;
     $display("[%0d] case: resets at random points", cycle);
-    void'($urandom(17));
+    reseed_stim(17);
     idle_percent = 60;
     for (int round = 0; round < 8; round++) begin
       run(ECMP_CREATE, 90, 256);
       run(ECMP_ADD, 90, 0, member_nh(1));
       run(ECMP_ADD, 90, 0, member_nh(2));
-      pick = $urandom % 5;
+      pick = random_stim() % 5;
       case (pick)
         0: send(ECMP_DESTROY, 90);
         1: send(ECMP_CREATE, 91, 1024);
@@ -323,18 +315,14 @@
         3: send(ECMP_REMOVE, 90, 0, member_nh(1));
         default: send(ECMP_REPLACE, 90, 0, member_nh(2), member_nh(4));
       endcase
-      repeat ($urandom % 1500) @(posedge clk);
+      wait_sent();
+      repeat (random_stim() % 1500) settle();
       rst_n <= 1'b0;
-      repeat (1 + $urandom % 3) @(posedge clk);
+      repeat (1 + random_stim() % 3) settle();
       ref_reset();
-      cmd_tvalid <= 1'b1;
-      cmd_tdata  <= beat_of(ECMP_CREATE, 90, 64);
-      cmd_tlast  <= 1'b1;
-      rst_n      <= 1'b1;
+      send(ECMP_CREATE, 90, 64);
+      rst_n <= 1'b1;
       wait_init();
-      while (!cmd_tready) @(posedge clk);
-      cmd_tvalid <= 1'b0;
-      cmd_tlast  <= 1'b0;
       wait_idle();
       run(ECMP_ADD, 90, 0, member_nh(5));
       run(ECMP_DESTROY, 90);
@@ -376,28 +364,47 @@
   // Random commands
   // ===========================================================================
 
+  // A member of the group when from_group is set and it has one, else a
+  // next hop drawn from 90
+  function automatic logic [MEMBER_W-1:0] random_member(input logic [MEMBER_W-1:0] members[$], input bit from_group);
+    if (from_group && (members.size() != 0)) return members[random_stim()%members.size()];
+    return member_nh(random_stim() % 90);
+  endfunction
+
+  // Draws are made one statement at a time, because the order in which a
+  // simulator evaluates the arguments of one call is not defined
   task automatic random_command(input int unsigned groups[$]);
-    logic [MEMBER_W-1:0] members [$];
+    logic [MEMBER_W-1:0] members    [$];
+    logic [MEMBER_W-1:0] member;
+    logic [MEMBER_W-1:0] new_member;
     int unsigned         g;
     int unsigned         pick;
-    int unsigned         count;
-    g     = groups[$urandom % groups.size()];
-    count = members_of(g, members);
-    pick  = $urandom % 100;
-    if (!ref_group[g].active && ($urandom % 4 != 0)) pick = 0;
+    int unsigned         size_class;
+    int unsigned         beats;
+    g    = groups[random_stim()%groups.size()];
+    void'(members_of(g, members));
+    pick = random_stim() % 100;
+    if ((random_stim() % 4 != 0) && !ref_group[g].active) pick = 0;
     if (pick < 8) begin
-      send(ECMP_CREATE, g, 64 << (($urandom % 8 == 0) ? $urandom % 7 : $urandom % 3));
+      if (random_stim() % 8 == 0) size_class = random_stim() % 7;
+      else size_class = random_stim() % 3;
+      send(ECMP_CREATE, g, 64 << size_class);
     end else if (pick < 12) begin
       send(ECMP_DESTROY, g);
     end else if (pick < 55) begin
-      send(ECMP_ADD, g, 0, ((count != 0) && ($urandom % 8 == 0)) ? members[$urandom % count] : member_nh($urandom % 90));
+      member = random_member(members, random_stim() % 8 == 0);
+      send(ECMP_ADD, g, 0, member);
     end else if (pick < 75) begin
-      send(ECMP_REMOVE, g, 0, ((count != 0) && ($urandom % 4 != 0)) ? members[$urandom % count] : member_nh($urandom % 90));
+      member = random_member(members, random_stim() % 4 != 0);
+      send(ECMP_REMOVE, g, 0, member);
     end else if (pick < 93) begin
-      send(ECMP_REPLACE, g, 0, ((count != 0) && ($urandom % 4 != 0)) ? members[$urandom % count] : member_nh($urandom % 90),
-           ((count != 0) && ($urandom % 6 == 0)) ? members[$urandom % count] : member_nh($urandom % 90));
+      member     = random_member(members, random_stim() % 4 != 0);
+      new_member = random_member(members, random_stim() % 6 == 0);
+      send(ECMP_REPLACE, g, 0, member, new_member);
     end else begin
-      send_frame(beat_of(ECMP_ADD, g, $urandom % 2, member_nh(1)), 1 + $urandom % 2);
+      size_class = random_stim() % 2;
+      beats      = 1 + random_stim() % 2;
+      send_frame(beat_of(ECMP_ADD, g, size_class, member_nh(1)), beats);
     end
   endtask
 
@@ -405,15 +412,15 @@
     int unsigned groups [$];
     int unsigned burst;
     $display("[%0d] case: %0d random commands, seed %0d", cycle, commands, seed);
-    void'($urandom(seed));
-    share_n           = 2 + $urandom % 10;
-    idle_percent      = $urandom % 101;
-    sts_ready_percent = 30 + $urandom % 71;
-    gap_percent       = $urandom % 50;
+    reseed_stim(seed);
+    share_n           = 2 + random_stim() % 10;
+    idle_percent      = random_stim() % 101;
+    sts_ready_percent = 30 + random_stim() % 71;
+    gap_percent       = random_stim() % 50;
     groups            = {};
-    repeat (6) groups.push_back($urandom % GROUPS);
+    repeat (6) groups.push_back(random_stim() % GROUPS);
     for (int sent = 0; sent < commands; sent += burst) begin
-      burst = 1 + $urandom % 4;
+      burst = 1 + random_stim() % 4;
       repeat (burst) random_command(groups);
       wait_idle();
     end

@@ -8,6 +8,7 @@
 
   frame_t          frame_q [$];
   bit              frame_opened;
+  int unsigned     quiet_cycles;
   int unsigned     frames_accepted;
   int unsigned     statuses_seen;
 
@@ -27,6 +28,14 @@
         frames_accepted++;
       end
       frame_opened <= !cmd_tlast;
+    end
+
+    // Counted after the frame is queued, so that a command taken at this
+    // edge ends the quiet run on every simulator
+    if (!rst_n || (frame_q.size() != 0) || frame_opened) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
     end
   end
 
@@ -97,14 +106,7 @@
   end
 
   // Busy while a command executes, and never with nothing to execute
-  int unsigned quiet_cycles;
-
   always @(posedge clk) begin
-    if (!rst_n || (frame_q.size() != 0) || frame_opened) begin
-      quiet_cycles <= 0;
-    end else begin
-      quiet_cycles <= quiet_cycles + 1;
-    end
     if (rst_n && maint_init_done && fe_maint_grant && !maint_regs_busy) begin
       fail("access granted with maint_regs_busy low");
     end
@@ -222,7 +224,7 @@
 
   task automatic wait_init();
     for (int g = 0; g < GROUPS; g++) init_written[g] = 1'b0;
-    @(posedge clk);
+    settle();
     reset_release = cycle;
     while (!maint_init_done) begin
       if (fe_maint_grant) begin
@@ -233,7 +235,7 @@
         end
       end
       if (cycle - reset_release > 4 * INIT_BOUND) break;
-      @(posedge clk);
+      settle();
     end
     if (cycle - reset_release > init_cycles_worst) init_cycles_worst = cycle - reset_release;
     if (cycle - reset_release > INIT_BOUND) begin
@@ -478,6 +480,8 @@
 
   // Statuses are judged at the falling edge, once the rising edge of their
   // transfer has applied every access
+  longint unsigned judged_cycle;
+
   always @(negedge clk) begin
     status_t status;
     frame_t  frame;
@@ -496,7 +500,16 @@
       check_status(status, frame, accesses);
       rewrite_pulses = 0;
     end
+    judged_cycle = cycle;
   end
+
+  // The cases act only here, at the falling edge once its statuses are
+  // judged. The clocked processes then read what the cases set, and the cases
+  // read the reference, in the same order on every simulator.
+  task automatic settle();
+    @(negedge clk);
+    wait (judged_cycle == cycle);
+  endtask
 
   // Everything in flight is dropped by a reset
   always @(negedge rst_n) begin

@@ -9,7 +9,7 @@
   int unsigned sts_ready_percent;
   bit          sts_hold;
 
-  always @(posedge clk) sts_tready <= !sts_hold && (($urandom % 100) < sts_ready_percent);
+  always @(posedge clk) sts_tready <= !sts_hold && ((random_next(STREAM_READY) % 100) < sts_ready_percent);
 
   // ===========================================================================
   // Command beats
@@ -32,18 +32,54 @@
     return beat;
   endfunction
 
-  // Sends one frame, with random data in the beats after the first
+  // ===========================================================================
+  // Stream driver
+  // ===========================================================================
+
+  // This process alone drives the command stream, with one assignment to each
+  // signal an edge. A task that lowered cmd_tvalid after a transfer and raised
+  // it for the next beat in the same time step lost that beat on Verilator
+  // 5.052, which keeps the first of two nonblocking assignments to one
+  // variable from a process that waits on events.
+  typedef struct packed {
+    logic [ECMP_CMD_W-1:0] data;
+    logic                  last;
+  } cmd_beat_t;
+
+  cmd_beat_t beat_q[$];
+
+  initial begin
+    cmd_tvalid = 1'b0;
+    cmd_tdata  = '0;
+    cmd_tlast  = 1'b0;
+  end
+
+  // A beat offered is held, through reset too, until it is taken
+  always @(posedge clk) begin
+    if (rst_n && cmd_tvalid && cmd_tready) beat_q.delete(0);
+    if (!cmd_tvalid || (rst_n && cmd_tready)) begin
+      if ((beat_q.size() != 0) && ((random_next(STREAM_DRIVE) % 100) >= gap_percent)) begin
+        cmd_tvalid <= 1'b1;
+        cmd_tdata  <= beat_q[0].data;
+        cmd_tlast  <= beat_q[0].last;
+      end else begin
+        cmd_tvalid <= 1'b0;
+        cmd_tdata  <= random_beat(STREAM_DRIVE);
+        cmd_tlast  <= 1'b0;
+      end
+    end
+  end
+
+  // Queues one frame, with random data in the beats after the first
   task automatic send_frame(input logic [ECMP_CMD_W-1:0] beat, input int beats = 1);
     for (int i = 0; i < beats; i++) begin
-      while (($urandom % 100) < gap_percent) @(posedge clk);
-      cmd_tvalid <= 1'b1;
-      cmd_tdata  <= (i == 0) ? beat : {$urandom, $urandom, $urandom, $urandom};
-      cmd_tlast  <= (i == beats - 1);
-      do @(posedge clk); while (!(rst_n && cmd_tready));
-      cmd_tvalid <= 1'b0;
-      cmd_tdata  <= {$urandom, $urandom, $urandom, $urandom};
-      cmd_tlast  <= 1'b0;
+      if (i == 0) beat_q.push_back('{data: beat, last: beats == 1});
+      else beat_q.push_back('{data: random_beat(STREAM_STIM), last: i == beats - 1});
     end
+  endtask
+
+  task automatic wait_sent();
+    while (beat_q.size() != 0) settle();
   endtask
 
   task automatic send(input int opcode, input int group, input int buckets = 0, input int member = 0,
@@ -54,15 +90,14 @@
   task automatic wait_idle();
     longint unsigned start;
     start = cycle;
-    @(posedge clk);
-    while ((frame_q.size() != 0) || (status_q.size() != 0) || frame_opened) begin
+    do begin
+      settle();
       if (cycle - start > IDLE_TIMEOUT) begin
-        fail($sformatf("%0d commands unanswered after %0d cycles", frame_q.size(), IDLE_TIMEOUT));
+        fail($sformatf("%0d commands unanswered and %0d beats unsent after %0d cycles", frame_q.size(), beat_q.size(),
+                       IDLE_TIMEOUT));
         return;
       end
-      @(posedge clk);
-    end
-    @(negedge clk);
+    end while ((beat_q.size() != 0) || (frame_q.size() != 0) || (status_q.size() != 0) || frame_opened);
   endtask
 
   // Sends one command to an idle engine and waits for its status
@@ -83,7 +118,7 @@
   // Holds reset for a few cycles and waits for initialization again
   task automatic reset_engine(input int cycles = 3);
     rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) settle();
     ref_reset();
     rst_n <= 1'b1;
     wait_init();

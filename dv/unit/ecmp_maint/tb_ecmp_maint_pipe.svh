@@ -12,10 +12,10 @@
 
   function automatic void ram_fill_random();
     for (int g = 0; g < GROUPS; g++) begin
-      ram_group[g] = GROUP_WORD_W'({$urandom, $urandom});
+      ram_group[g] = GROUP_WORD_W'(random_stim());
     end
     for (int b = 0; b < BUCKETS; b++) begin
-      ram_bucket[b] = BUCKET_WORD_W'($urandom);
+      ram_bucket[b] = BUCKET_WORD_W'(random_stim());
     end
   endfunction
 
@@ -30,7 +30,7 @@
   int unsigned earn_count;
   bit          idle_slot;
 
-  always @(posedge clk) idle_slot <= ($urandom % 100) < idle_percent;
+  always @(posedge clk) idle_slot <= (random_next(STREAM_SLOT) % 100) < idle_percent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +73,7 @@
         rsp_line_valid[stage] <= rsp_line_valid[stage-1];
       end
       rsp_line_valid[0] <= 1'b0;
-      rsp_line[0]       <= GROUP_WORD_W'($urandom);
+      rsp_line[0]       <= GROUP_WORD_W'(random_next(STREAM_FILL));
       if (fe_maint_grant) begin
         access_q.push_back('{op: maint_fe_req.op, addr: maint_fe_req.addr, wdata: maint_fe_req.wdata, cycle: cycle});
         case (maint_fe_req.op)
@@ -85,8 +85,8 @@
             rsp_line_valid[0] <= 1'b1;
             rsp_line[0]       <= {{(GROUP_WORD_W - BUCKET_WORD_W) {1'b0}}, ram_bucket[maint_fe_req.addr]};
           end
-          MAINT_GROUP_WRITE: ram_group[maint_fe_req.addr[GROUP_W-1:0]] = maint_fe_req.wdata;
-          default: ram_bucket[maint_fe_req.addr] = maint_fe_req.wdata[BUCKET_WORD_W-1:0];
+          MAINT_GROUP_WRITE: ram_group[maint_fe_req.addr[GROUP_W-1:0]] <= maint_fe_req.wdata;
+          default: ram_bucket[maint_fe_req.addr] <= maint_fe_req.wdata[BUCKET_WORD_W-1:0];
         endcase
         if (((maint_fe_req.op == MAINT_GROUP_READ) || (maint_fe_req.op == MAINT_GROUP_WRITE)) &&
             (maint_fe_req.addr >= GROUPS)) begin
