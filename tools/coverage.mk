@@ -110,7 +110,7 @@ $(COVERAGE_DIR)/unit/$(1)/coverage.dat: $(COVERAGE_DIR)/unit/$(1)/model/Vtb FORC
 	@rm -f $$@ $$(@D)/sim.log $$(@D)/sim.rc $$(@D)/seconds
 	@echo "coverage: unit $(1)"
 	@start=$$$$(date +%s); TIMEFORMAT='%U %S %R'; \
-	{ time timeout $(COVERAGE_TIMEOUT) $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) \
+	{ time timeout $(COVERAGE_TIMEOUT) $$< +verilator+coverage+file+$$@ $(COVERAGE_RUN_ARGS) +seed=$(SEED) \
 	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc; \
 	echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/seconds
 	@test -f $$@ || { echo "coverage: unit $(1) wrote no coverage data (exit code $$$$(cat $$(@D)/sim.rc))"; exit 1; }

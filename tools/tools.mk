@@ -50,8 +50,10 @@ elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches \
 # Simulation
 # -----------------------------------------------------------------------------
 
+# The seed also goes to the bench as +seed=N, for benches that draw their
+# numbers from generators of their own.
 # $(1) file lists, $(2) seed
-sim_unit = $(SIMULATOR) sim $(addprefix -f ,$(1)) --top tb --seed $(2)
+sim_unit = $(SIMULATOR) sim $(addprefix -f ,$(1)) --top tb --seed $(2) +seed=$(2)
 
 # $(1) file lists; compiles and elaborates without running
 sim_unit_build = $(SIMULATOR) sim --lint-only $(addprefix -f ,$(1)) --top tb
