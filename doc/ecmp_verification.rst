@@ -442,7 +442,8 @@ It keeps three rules for that purpose.
        it, and the cases read the reference after every status has been
        applied to it.
    * - Every process draws its random numbers from a generator of its own,
-       seeded from ``+seed=N`` (1 by default).
+       seeded from ``+seed=N``, which ``make test`` and ``make coverage``
+       take from ``SEED`` (1 by default).
      - The numbers depend neither on the simulator nor on the order in which
        it runs the processes of one edge.
 
