@@ -3,52 +3,79 @@
 // =============================================================================
 
 module chn_delta_chk
-  import chn_pkg::*;
+  import chn_pkg::DELTA_ENTRIES;
+  import chn_pkg::DELTA_IDX_W;
+  import chn_pkg::DELTA_RESERVED;
+  import chn_pkg::VRF_W;
+  import chn_pkg::NH_W;
+  import chn_pkg::G1_INDEX_W;
   import chn_delta_pkg::*;
 #(
-    parameter int unsigned NUM_VRF = 16
+    parameter int unsigned NUM_VRF = 16,
+    parameter int unsigned ADDR_W  = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W   = chn_pkg::LEN_W,
+    parameter int unsigned ROUTE_W = $bits(chn_pkg::delta_route_t)
 ) (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input logic         [DELTA_ENTRIES-1:0][ENTRY_STATE_W-1:0] entry_state_q,
-    input logic         [DELTA_ENTRIES-1:0]                    entry_twin_q,
-    input delta_route_t [DELTA_ENTRIES-1:0]                    entry_route_q,
-    input logic         [        VRF_W-1:0]                    dec_vrf,
-    input logic                                                dec_open_q,
-    input logic                                                lock_valid_q,
-    input logic                                                lock_new_q,
-    input logic                                                alloc_q,
-    input logic                                                retire_q,
-    input logic         [  DELTA_IDX_W-1:0]                    retire_idx_q,
-    input logic         [  DELTA_IDX_W-1:0]                    lock_idx_q,
-    input logic         [      NUM_VRF-1:0][      COUNT_W-1:0] vrf_used_q,
-    input logic         [      COUNT_W-1:0]                    shared_used_q,
-    input logic         [      COUNT_W-1:0]                    total_used_q,
-    input logic                                                upd_delta_dec_valid,
-    input logic                                                delta_upd_dec_done,
-    input logic                                                delta_upd_dec_ok,
-    input logic                                                upd_delta_commit,
-    input logic                                                upd_delta_cancel,
-    input logic                                                delta_merge_valid,
-    input logic         [  DELTA_IDX_W-1:0]                    delta_merge_idx,
-    input delta_route_t                                        delta_merge_route,
-    input logic                                                merge_delta_take,
-    input logic                                                merge_delta_retire,
-    input logic         [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx,
-    input logic                                                merge_delta_long_held,
-    input logic                                                round_open_q,
-    input logic         [DELTA_ENTRIES-1:0]                    round_snapshot_q,
-    input logic         [DELTA_ENTRIES-1:0]                    rewrite_hit,
-    input logic                                                new_twin
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic [DELTA_ENTRIES-1:0][ENTRY_STATE_W-1:0] entry_state_q,
+    input logic [DELTA_ENTRIES-1:0]                    entry_twin_q,
+    input logic [DELTA_ENTRIES-1:0]                    entry_shared_q,
+    input logic [DELTA_ENTRIES-1:0][      ROUTE_W-1:0] entry_route_q,
+    input logic [        VRF_W-1:0]                    dec_vrf,
+    input logic                                        dec_del,
+    input logic                                        dec_shared_q,
+    input logic                                        dec_open_q,
+    input logic                                        lock_valid_q,
+    input logic                                        lock_new_q,
+    input logic                                        alloc_q,
+    input logic                                        retire_q,
+    input logic [  DELTA_IDX_W-1:0]                    retire_idx_q,
+    input logic [  DELTA_IDX_W-1:0]                    lock_idx_q,
+    input logic [      NUM_VRF-1:0][      COUNT_W-1:0] vrf_reserved_q,
+    input logic [      COUNT_W-1:0]                    shared_used_q,
+    input logic [      COUNT_W-1:0]                    total_used_q,
+    input logic                                        upd_delta_dec_valid,
+    input logic                                        delta_upd_dec_done,
+    input logic                                        delta_upd_dec_ok,
+    input logic                                        upd_delta_commit,
+    input logic                                        upd_delta_cancel,
+    input logic                                        delta_merge_valid,
+    input logic [  DELTA_IDX_W-1:0]                    delta_merge_idx,
+    input logic [      ROUTE_W-1:0]                    delta_merge_route,
+    input logic                                        merge_delta_take,
+    input logic                                        merge_delta_retire,
+    input logic [  DELTA_IDX_W-1:0]                    merge_delta_retire_idx,
+    input logic                                        merge_delta_long_held,
+    input logic                                        round_open_q,
+    input logic [DELTA_ENTRIES-1:0]                    round_snapshot_q,
+    input logic [DELTA_ENTRIES-1:0]                    rewrite_hit,
+    input logic                                        new_twin
 );
 
-  delta_key_t [DELTA_ENTRIES-1:0] entry_key;
+  // Entries are bound as vectors, because a bind passes values and not types. Both engines'
+  // entries lead with the kind and the key.
+  typedef struct packed {
+    logic                                    del;
+    logic [VRF_W-1:0]                        vrf;
+    logic [ADDR_W-1:0]                       prefix;
+    logic [LEN_W-1:0]                        len;
+    logic [ROUTE_W-1-VRF_W-ADDR_W-LEN_W-1:0] result;
+  } entry_view_t;
+
+  // Only the key of an entry and the length of the offer are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_view_t [DELTA_ENTRIES-1:0]                         entry_view;
+  entry_view_t                                             offer_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [DELTA_ENTRIES-1:0][VRF_W+ADDR_W+LEN_W-1:0] entry_key;
+
+  assign entry_view = entry_route_q;
+  assign offer_view = delta_merge_route;
 
   always_comb begin
     for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
-      entry_key[entry].vrf    = entry_route_q[entry].vrf;
-      entry_key[entry].prefix = entry_route_q[entry].prefix;
-      entry_key[entry].len    = entry_route_q[entry].len;
+      entry_key[entry] = {entry_view[entry].vrf, entry_view[entry].prefix, entry_view[entry].len};
     end
   end
 
@@ -76,6 +103,7 @@ module chn_delta_chk
   logic                   written_unique;
   logic                   counts_match;
   logic                   offer_twin;
+  logic                   entries_present;
   logic                   decision_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,37 +127,48 @@ module chn_delta_chk
     written_unique = (key_count == 1);
   end
 
-  // Counters against the entry states, with the reserved entry counted for the open decision
+  // Counters against the entry states, with the set-aside entry counted for the open decision
   always_comb begin
-    int used[NUM_VRF];
+    int reserved_used[NUM_VRF];
     int total;
     int shared;
-    int reserved;
-    total    = 0;
-    shared   = 0;
-    reserved = 0;
+    int set_aside;
+    total     = 0;
+    shared    = 0;
+    set_aside = 0;
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      used[vrf] = 0;
+      reserved_used[vrf] = 0;
     end
     for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
-      if (entry_state_q[entry] == ENTRY_RESERVED) begin
-        reserved++;
+      if (entry_state_q[entry] != ENTRY_FREE) begin
         total++;
-        used[vrf_slot(dec_vrf)]++;
-      end else if (entry_state_q[entry] != ENTRY_FREE) begin
-        total++;
-        used[vrf_slot(entry_route_q[entry].vrf)]++;
+        if (entry_state_q[entry] == ENTRY_RESERVED) set_aside++;
+        if (entry_shared_q[entry]) begin
+          shared++;
+        end else if (entry_state_q[entry] == ENTRY_RESERVED) begin
+          reserved_used[vrf_slot(dec_vrf)]++;
+        end else begin
+          reserved_used[vrf_slot(entry_view[entry].vrf)]++;
+        end
       end
     end
-    counts_match = (total == int'(total_used_q)) && (reserved <= 1);
+    counts_match = (total == int'(total_used_q)) && (set_aside <= 1);
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      counts_match = counts_match && (used[vrf] == int'(vrf_used_q[vrf]));
-      if (used[vrf] > DELTA_RESERVED) begin
-        shared += used[vrf] - DELTA_RESERVED;
-      end
+      counts_match = counts_match && (reserved_used[vrf] == int'(vrf_reserved_q[vrf])) &&
+          (reserved_used[vrf] <= DELTA_RESERVED);
     end
     counts_match = counts_match && (shared == int'(shared_used_q)) &&
         (shared <= DELTA_ENTRIES - DELTA_RESERVED * NUM_VRF);
+  end
+
+  always_comb begin
+    entries_present = 1'b1;
+    for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
+      if (entry_state_q[entry] != ENTRY_FREE && entry_state_q[entry] != ENTRY_RESERVED &&
+          int'(entry_view[entry].vrf) >= NUM_VRF) begin
+        entries_present = 1'b0;
+      end
+    end
   end
 
   always_comb begin
@@ -162,6 +201,23 @@ module chn_delta_chk
   a_counts_consistent :
   assert property (@(posedge clk) disable iff (!rst_n) counts_match)
   else $error("reservation counters disagree with the entries");
+
+  a_entry_vrf_present :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_present)
+  else $error("entry owned by an absent VRF");
+
+  // Adds and modifies leave a VRF its last reserved entry and the last shared one
+  a_add_keeps_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_q && !dec_del && !dec_shared_q |-> int'(vrf_reserved_q[vrf_slot(
+      dec_vrf
+  )]) < DELTA_RESERVED - 1)
+  else $error("add took the last reserved entry of its VRF");
+
+  a_add_keeps_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_q && !dec_del && dec_shared_q |-> int'(shared_used_q) + 2 <= DELTA_ENTRIES - DELTA_RESERVED * NUM_VRF)
+  else $error("add took the last shared entry");
 
   a_lock_target_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,7 +301,7 @@ module chn_delta_chk
 
   logic take_long;
 
-  assign take_long = long_entry(delta_merge_route.len);
+  assign take_long = (offer_view.len != '0) && (offer_view.len < LEN_W'(G1_INDEX_W));
 
   a_no_long_take_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take && merge_delta_long_held |-> !take_long);

@@ -2,15 +2,23 @@
 // chn_update_bind.sv : checker binding for the update path
 // =============================================================================
 
+// Widths come from each bound instance, so one bind serves both engines
+
 bind chn_delta_buf chn_delta_chk #(
-    .NUM_VRF(NUM_VRF)
+    .NUM_VRF(NUM_VRF),
+    .ADDR_W (ADDR_W),
+    .LEN_W  (LEN_W),
+    .ROUTE_W($bits(delta_route_t))
 ) u_delta_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .entry_state_q         (entry_state_q),
     .entry_twin_q          (entry_twin_q),
+    .entry_shared_q        (entry_shared_q),
     .entry_route_q         (entry_route_q),
     .dec_vrf               (dec_cmd_q.vrf),
+    .dec_del               (dec_cmd_q.del),
+    .dec_shared_q          (dec_shared_q),
     .dec_open_q            (dec_open_q),
     .lock_valid_q          (lock_valid_q),
     .lock_new_q            (lock_new_q),
@@ -18,7 +26,7 @@ bind chn_delta_buf chn_delta_chk #(
     .retire_q              (retire_q),
     .retire_idx_q          (retire_idx_q),
     .lock_idx_q            (lock_idx_q),
-    .vrf_used_q            (vrf_used_q),
+    .vrf_reserved_q        (vrf_reserved_q),
     .shared_used_q         (shared_used_q),
     .total_used_q          (total_used_q),
     .upd_delta_dec_valid   (upd_delta_dec_valid),
@@ -41,7 +49,9 @@ bind chn_delta_buf chn_delta_chk #(
 
 bind chn_upd_proc chn_update_chk #(
     .NUM_VRF  (NUM_VRF),
-    .IMM_DEPTH(IMM_DEPTH)
+    .IMM_DEPTH(IMM_DEPTH),
+    .ADDR_W   (ADDR_W),
+    .LEN_W    (LEN_W)
 ) u_update_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -69,14 +79,15 @@ bind chn_upd_proc chn_update_chk #(
     .parse_valid           (parse_valid),
     .parse_malformed       (parse_malformed),
     .cmd_room              (cmd_room),
-    .beat_valid            (u_parse.beat_valid_q),
-    .beat_last             (u_parse.beat_last_q),
-    .opcode_bad            (u_parse.opcode_bad),
-    .len_bad               (u_parse.len_bad),
-    .prefix_bad            (u_parse.prefix_bad),
-    .vrf_bad               (u_parse.vrf_bad),
-    .fallback_bad          (u_parse.fallback_bad),
+    .frame_valid           (frame_valid),
+    .frame_whole           (frame_whole),
+    .opcode_bad            (u_check.opcode_bad),
+    .len_bad               (u_check.len_bad),
+    .prefix_bad            (u_check.prefix_bad),
+    .vrf_bad               (u_check.vrf_bad),
+    .fallback_bad          (u_check.fallback_bad),
     .dec_state             (dec_state_q),
     .alloc_upd_charge_code (alloc_upd_charge_code),
-    .dec_cmd               (upd_delta_dec_cmd)
+    .dec_del               (upd_delta_dec_cmd.del),
+    .dec_len               (upd_delta_dec_cmd.len)
 );

@@ -3,10 +3,17 @@
 // =============================================================================
 
 module chn_update_chk
-  import chn_pkg::*;
+  import chn_pkg::STS_OK;
+  import chn_pkg::STS_QUOTA;
+  import chn_pkg::STS_FULL;
+  import chn_pkg::STS_MALFORMED;
+  import chn_pkg::status_e;
+  import chn_pkg::sts_beat_t;
 #(
     parameter int unsigned NUM_VRF   = 16,
-    parameter int unsigned IMM_DEPTH = 4
+    parameter int unsigned IMM_DEPTH = 4,
+    parameter int unsigned ADDR_W    = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W     = chn_pkg::LEN_W
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -34,8 +41,8 @@ module chn_update_chk
     input logic                                parse_valid,
     input logic                                parse_malformed,
     input logic                                cmd_room,
-    input logic                                beat_valid,
-    input logic                                beat_last,
+    input logic                                frame_valid,
+    input logic                                frame_whole,
     input logic                                opcode_bad,
     input logic                                len_bad,
     input logic                                prefix_bad,
@@ -43,10 +50,8 @@ module chn_update_chk
     input logic                                fallback_bad,
     input logic      [                    2:0] dec_state,
     input status_e                             alloc_upd_charge_code,
-    // Only the kind and length of the decided command are watched
-    /* verilator lint_off UNUSEDSIGNAL */
-    input cmd_t                                dec_cmd
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                dec_del,
+    input logic      [              LEN_W-1:0] dec_len
 );
 
   // The checker samples the unit's asynchronous reset for its disable condition
@@ -170,22 +175,22 @@ module chn_update_chk
 
   // Commits by kind
   c_commit_add :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_cmd.del && dec_cmd.len != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_del && dec_len != '0);
 
   c_commit_delete :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.del && dec_cmd.len != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_del && dec_len != '0);
 
   c_commit_default_add :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_cmd.del && dec_cmd.len == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && !dec_del && dec_len == '0);
 
   c_commit_default_delete :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.del && dec_cmd.len == '0);
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_del && dec_len == '0);
 
   c_commit_long :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_cmd.len inside {[1 : 9]});
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && dec_len inside {[1 : 9]});
 
   c_commit_host :
-  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && 32'(dec_cmd.len) == ADDR_W);
+  cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && 32'(dec_len) == ADDR_W);
 
   // Refusals and where they are decided
   c_full_vrf_queue :
@@ -199,22 +204,22 @@ module chn_update_chk
 
   // Malformed commands, one reason at a time
   c_malformed_opcode :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && opcode_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && opcode_bad);
 
   c_malformed_len :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && len_bad && !opcode_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && len_bad && !opcode_bad);
 
   c_malformed_prefix :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && prefix_bad && !len_bad && !opcode_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && prefix_bad && !len_bad && !opcode_bad);
 
   c_malformed_vrf :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && vrf_bad && !opcode_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && vrf_bad && !opcode_bad);
 
   c_malformed_fallback :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && fallback_bad && !vrf_bad && !len_bad);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && fallback_bad && !vrf_bad && !len_bad);
 
   c_malformed_frame :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_last);
+  cover property (@(posedge clk) disable iff (!rst_n) frame_valid && !frame_whole);
 
   // Immediate answer and decided status wanting the stream together
   c_imm_beside_decision :

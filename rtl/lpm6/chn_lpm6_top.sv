@@ -259,8 +259,13 @@ module chn_lpm6_top
   // Update path
   // ===========================================================================
 
-  chn_lpm6_upd_proc #(
-      .NUM_VRF(NUM_VRF)
+  chn_upd_proc #(
+      .NUM_VRF   (NUM_VRF),
+      .cmd_t     (l6_cmd_t),
+      .cmd_head_t(l6_cmd_beat0_t),
+      .ADDR_W    (L6_ADDR_W),
+      .LEN_W     (L6_LEN_W),
+      .CMD_BEATS (L6_CMD_BEATS)
   ) u_upd_proc (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),
@@ -291,8 +296,16 @@ module chn_lpm6_top
       .upd_regs_sts_code       (upd_regs_sts_code)
   );
 
-  chn_lpm6_delta_buf #(
-      .NUM_VRF(NUM_VRF)
+  chn_delta_buf #(
+      .NUM_VRF      (NUM_VRF),
+      .slot_t       (l6_slot_t),
+      .cmd_t        (l6_cmd_t),
+      .delta_route_t(l6_delta_route_t),
+      .delta_hit_t  (l6_delta_hit_t),
+      .route_t      (l6_route_t),
+      .ADDR_W       (L6_ADDR_W),
+      .LEN_W        (L6_LEN_W),
+      .HIT_CYCLES   (L6_CYC_RESOLVE - L6_CYC_ISSUE)
   ) u_delta_buf (
       .clk                     (clk),
       .rst_n                   (rst_n_sync),

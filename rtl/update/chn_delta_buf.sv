@@ -3,10 +3,21 @@
 // =============================================================================
 
 module chn_delta_buf
-  import chn_pkg::*;
+  import chn_pkg::DELTA_ENTRIES;
+  import chn_pkg::DELTA_IDX_W;
+  import chn_pkg::DELTA_RESERVED;
+  import chn_pkg::VRF_W;
   import chn_delta_pkg::*;
 #(
-    parameter int unsigned NUM_VRF = 16
+    parameter int unsigned NUM_VRF       = 16,
+    parameter type         slot_t        = chn_pkg::slot_t,
+    parameter type         cmd_t         = chn_pkg::cmd_t,
+    parameter type         delta_route_t = chn_pkg::delta_route_t,
+    parameter type         delta_hit_t   = chn_pkg::delta_hit_t,
+    parameter type         route_t       = chn_pkg::route_t,
+    parameter int unsigned ADDR_W        = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W         = chn_pkg::LEN_W,
+    parameter int unsigned HIT_CYCLES    = MATCH_CYCLES
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +59,13 @@ module chn_delta_buf
   localparam int unsigned SHARED_ENTRIES = ENTRIES - RESERVED_TOTAL;
   localparam int unsigned DEC_STAGES = DECIDE_LATENCY - 1;
 
+  // Key of a route, as compared by decisions and retirement
+  typedef struct packed {
+    logic [VRF_W-1:0]  vrf;
+    logic [ADDR_W-1:0] prefix;
+    logic [LEN_W-1:0]  len;
+  } delta_key_t;
+
   // ===========================================================================
   // Entries
   // ===========================================================================
@@ -55,6 +73,7 @@ module chn_delta_buf
   entry_state_e [ENTRIES-1:0] entry_state_q;
   logic         [ENTRIES-1:0] entry_charged_q;
   logic         [ENTRIES-1:0] entry_twin_q;
+  logic         [ENTRIES-1:0] entry_shared_q;
   delta_route_t [ENTRIES-1:0] entry_route_q;
 
   logic         [ENTRIES-1:0] entry_free;
@@ -77,14 +96,39 @@ module chn_delta_buf
   // Lookup match
   // ===========================================================================
 
-  chn_delta_match u_match (
+  delta_hit_t match_hit;
+
+  chn_delta_match #(
+      .slot_t       (slot_t),
+      .delta_route_t(delta_route_t),
+      .delta_hit_t  (delta_hit_t),
+      .route_t      (route_t),
+      .ADDR_W       (ADDR_W),
+      .LEN_W        (LEN_W)
+  ) u_match (
       .clk          (clk),
       .rst_n        (rst_n),
       .slot_s1      (slot_s1),
       .entry_visible(entry_visible),
       .entry_route  (entry_route_q),
-      .delta_hit    (delta_hit)
+      .delta_hit    (match_hit)
   );
+
+  // Delay to the resolve stage, where the core does not delay the hit itself
+  if (HIT_CYCLES == MATCH_CYCLES) begin : g_hit_direct
+    assign delta_hit = match_hit;
+  end else begin : g_hit_delay
+    chn_delay #(
+        .WIDTH   ($bits(delta_hit_t)),
+        .CYCLES  (HIT_CYCLES - MATCH_CYCLES),
+        .RESET_EN(1'b1)
+    ) u_hit_delay (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_data (match_hit),
+        .out_data(delta_hit)
+    );
+  end
 
   // ===========================================================================
   // Decision pipeline
@@ -94,7 +138,8 @@ module chn_delta_buf
   logic         [DEC_STAGES-1:0] dec_stage_q;
   delta_route_t                  dec_cmd_q;
   logic         [   ENTRIES-1:0] dec_key_eq_q;
-  logic         [   COUNT_W-1:0] dec_avail_q;
+  logic                          dec_room_q;
+  logic                          dec_shared_q;
   logic                          dec_final;
 
   assign dec_final = dec_stage_q[DEC_STAGES-1];
@@ -157,28 +202,34 @@ module chn_delta_buf
   // Reservation counters
   // ===========================================================================
 
-  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_used_q;
+  // Every entry counts against its VRF's reserved entries or the shared ones
+  // until it retires. Adds and modifies stop one short of the reserve and
+  // leave the last shared entry, so a VRF always has an entry for a delete.
+  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_reserved_q;
   logic [COUNT_W-1:0]              shared_used_q;
   logic [COUNT_W-1:0]              total_used_q;
-  logic [COUNT_W-1:0]              cmd_vrf_used;
-  logic [COUNT_W-1:0]              reserved_free;
+  logic [COUNT_W-1:0]              cmd_reserved;
+  logic [COUNT_W-1:0]              reserved_limit;
   logic [COUNT_W-1:0]              shared_free;
+  logic [COUNT_W-1:0]              shared_needed;
 
   always_comb begin
-    cmd_vrf_used = '0;
+    cmd_reserved = '0;
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
       if (dec_cmd_q.vrf == VRF_W'(vrf)) begin
-        cmd_vrf_used = vrf_used_q[vrf];
+        cmd_reserved = vrf_reserved_q[vrf];
       end
     end
-    reserved_free = (cmd_vrf_used < COUNT_W'(DELTA_RESERVED)) ? COUNT_W'(DELTA_RESERVED) - cmd_vrf_used : '0;
-    shared_free   = COUNT_W'(SHARED_ENTRIES) - shared_used_q;
+    reserved_limit = dec_cmd_q.del ? COUNT_W'(DELTA_RESERVED) : COUNT_W'(DELTA_RESERVED - 1);
+    shared_needed  = dec_cmd_q.del ? COUNT_W'(1) : COUNT_W'(2);
+    shared_free    = COUNT_W'(SHARED_ENTRIES) - shared_used_q;
   end
 
-  // Free entries are sampled in the same cycle as the free search input
+  // Counts are sampled in the same cycle as the free search input
   always_ff @(posedge clk) begin
     if (dec_stage_q[1]) begin
-      dec_avail_q <= reserved_free + shared_free;
+      dec_shared_q <= (cmd_reserved >= reserved_limit);
+      dec_room_q   <= (cmd_reserved < reserved_limit) || (shared_free >= shared_needed);
     end
   end
 
@@ -189,7 +240,6 @@ module chn_delta_buf
   logic                   offer_take;
   logic [    ENTRIES-1:0] take_onehot;
   logic                   target_pending;
-  logic [    COUNT_W-1:0] new_needed;
   logic                   new_ok;
   logic                   dec_ok;
   logic                   dec_charge;
@@ -209,8 +259,7 @@ module chn_delta_buf
   // The pending twin is checked again on the current state. A take in this cycle freezes it, so the
   // command then needs a new entry.
   assign target_pending = hit_any_s4 && |(dec_key_eq_q & entry_pending & ~take_onehot);
-  assign new_needed     = dec_cmd_q.del ? COUNT_W'(1) : COUNT_W'(2);
-  assign new_ok         = free_any_s4 && (dec_avail_q >= new_needed);
+  assign new_ok         = free_any_s4 && dec_room_q;
   assign dec_ok         = target_pending || new_ok;
   assign dec_charge     = !dec_cmd_q.del && !(target_pending && entry_charged_q[hit_idx_s4]);
   assign alloc_now      = dec_final && !target_pending && new_ok;
@@ -268,6 +317,7 @@ module chn_delta_buf
   // here, so the counter update does not sit behind a 256-way read of the request index.
   logic                         retire_q;
   logic       [DELTA_IDX_W-1:0] retire_idx_q;
+  logic                         retire_shared_q;
   delta_key_t                   retire_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -281,6 +331,7 @@ module chn_delta_buf
   always_ff @(posedge clk) begin
     if (merge_delta_retire) begin
       retire_idx_q        <= merge_delta_retire_idx;
+      retire_shared_q     <= entry_shared_q[merge_delta_retire_idx];
       retire_key_q.vrf    <= entry_route_q[merge_delta_retire_idx].vrf;
       retire_key_q.prefix <= entry_route_q[merge_delta_retire_idx].prefix;
       retire_key_q.len    <= entry_route_q[merge_delta_retire_idx].len;
@@ -300,7 +351,9 @@ module chn_delta_buf
 
   always_ff @(posedge clk) begin
     if (dec_stage_q[0]) begin
-      dec_mask_q <= prefix_mask(dec_cmd_q.len);
+      for (int position = 0; position < ADDR_W; position++) begin
+        dec_mask_q[ADDR_W-1-position] <= (dec_cmd_q.len > LEN_W'(position));
+      end
     end
   end
 
@@ -365,6 +418,7 @@ module chn_delta_buf
       end
       entry_charged_q <= '0;
       entry_twin_q    <= '0;
+      entry_shared_q  <= '0;
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (retire_onehot[entry]) begin
@@ -379,6 +433,10 @@ module chn_delta_buf
           entry_state_q[entry] <= ENTRY_FROZEN;
         end else if (commit_now && dec_key_eq_q[entry] && entry_frozen[entry] && !target_onehot[entry]) begin
           entry_state_q[entry] <= ENTRY_SHADOWED;
+        end
+
+        if (alloc_onehot[entry]) begin
+          entry_shared_q[entry] <= dec_shared_q;
         end
 
         if (alloc_onehot[entry]) begin
@@ -415,68 +473,46 @@ module chn_delta_buf
   // ===========================================================================
 
   logic                            free_cancel;
-  logic [  VRF_W-1:0]              retire_vrf;
-  logic                            retire_same_vrf;
-  logic [MAX_VRF-1:0]              vrf_at_reserve;
-  logic [MAX_VRF-1:0]              vrf_over_one;
-  logic [MAX_VRF-1:0]              vrf_over_two;
-  logic                            shared_take;
-  logic                            shared_back_cancel;
-  logic                            shared_back_retire;
-  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_used_next;
+  logic                            reserved_take;
+  logic                            reserved_cancel;
+  logic                            reserved_retire;
+  logic [NUM_VRF-1:0][COUNT_W-1:0] vrf_reserved_next;
   logic [COUNT_W-1:0]              shared_used_next;
   logic [COUNT_W-1:0]              total_used_next;
 
   assign free_cancel     = cancel_now && lock_new_q;
-  assign retire_vrf      = retire_key_q.vrf;
-  assign retire_same_vrf = (retire_vrf == dec_cmd_q.vrf);
+  assign reserved_take   = alloc_q && !dec_shared_q;
+  assign reserved_cancel = free_cancel && !dec_shared_q;
+  assign reserved_retire = retire_q && !retire_shared_q;
 
-  always_comb begin
-    vrf_at_reserve = '0;
-    vrf_over_one   = '0;
-    vrf_over_two   = '0;
-    for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      vrf_at_reserve[vrf] = (vrf_used_q[vrf] >= COUNT_W'(DELTA_RESERVED));
-      vrf_over_one[vrf]   = (vrf_used_q[vrf] > COUNT_W'(DELTA_RESERVED));
-      vrf_over_two[vrf]   = (vrf_used_q[vrf] > COUNT_W'(DELTA_RESERVED + 1));
-    end
-  end
-
-  // Shared use moves by one for each entry taken or given back above a VRF's reserve
-  always_comb begin
-    shared_take = alloc_q && vrf_at_reserve[dec_cmd_q.vrf] && !(retire_q && retire_same_vrf);
-    shared_back_cancel = free_cancel && vrf_over_one[dec_cmd_q.vrf];
-    shared_back_retire = retire_q && !(alloc_q && retire_same_vrf) &&
-        ((free_cancel && retire_same_vrf) ? vrf_over_two[retire_vrf] : vrf_over_one[retire_vrf]);
-  end
-
+  // An entry returns to the part it was counted in
   always_comb begin
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      vrf_used_next[vrf] = vrf_used_q[vrf];
-      if (alloc_q && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
-        vrf_used_next[vrf] = vrf_used_next[vrf] + 1'b1;
+      vrf_reserved_next[vrf] = vrf_reserved_q[vrf];
+      if (reserved_take && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
+        vrf_reserved_next[vrf] = vrf_reserved_next[vrf] + 1'b1;
       end
-      if (free_cancel && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
-        vrf_used_next[vrf] = vrf_used_next[vrf] - 1'b1;
+      if (reserved_cancel && (dec_cmd_q.vrf == VRF_W'(vrf))) begin
+        vrf_reserved_next[vrf] = vrf_reserved_next[vrf] - 1'b1;
       end
-      if (retire_q && (retire_vrf == VRF_W'(vrf))) begin
-        vrf_used_next[vrf] = vrf_used_next[vrf] - 1'b1;
+      if (reserved_retire && (retire_key_q.vrf == VRF_W'(vrf))) begin
+        vrf_reserved_next[vrf] = vrf_reserved_next[vrf] - 1'b1;
       end
     end
-    shared_used_next = shared_used_q + COUNT_W'(shared_take) - COUNT_W'(shared_back_cancel) -
-        COUNT_W'(shared_back_retire);
+    shared_used_next = shared_used_q + COUNT_W'(alloc_q && dec_shared_q) - COUNT_W'(free_cancel && dec_shared_q) -
+        COUNT_W'(retire_q && retire_shared_q);
     total_used_next = total_used_q + COUNT_W'(alloc_q) - COUNT_W'(free_cancel) - COUNT_W'(retire_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vrf_used_q    <= '0;
-      shared_used_q <= '0;
-      total_used_q  <= '0;
+      vrf_reserved_q <= '0;
+      shared_used_q  <= '0;
+      total_used_q   <= '0;
     end else begin
-      vrf_used_q    <= vrf_used_next;
-      shared_used_q <= shared_used_next;
-      total_used_q  <= total_used_next;
+      vrf_reserved_q <= vrf_reserved_next;
+      shared_used_q  <= shared_used_next;
+      total_used_q   <= total_used_next;
     end
   end
 
@@ -500,7 +536,9 @@ module chn_delta_buf
   end
 
   chn_delta_offer #(
-      .NUM_VRF(NUM_VRF)
+      .NUM_VRF      (NUM_VRF),
+      .delta_route_t(delta_route_t),
+      .LEN_W        (LEN_W)
   ) u_offer (
       .clk                    (clk),
       .rst_n                  (rst_n),

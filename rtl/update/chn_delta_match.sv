@@ -3,9 +3,16 @@
 // =============================================================================
 
 module chn_delta_match
-  import chn_pkg::*;
-  import chn_delta_pkg::*;
-(
+  import chn_pkg::DELTA_ENTRIES;
+  import chn_delta_pkg::MATCH_WORD_W;
+#(
+    parameter type         slot_t        = chn_pkg::slot_t,
+    parameter type         delta_route_t = chn_pkg::delta_route_t,
+    parameter type         delta_hit_t   = chn_pkg::delta_hit_t,
+    parameter type         route_t       = chn_pkg::route_t,
+    parameter int unsigned ADDR_W        = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W         = chn_pkg::LEN_W
+) (
     input  logic                             clk,
     input  logic                             rst_n,
     // Port, tag and source fields of the slot are not needed for the match
@@ -22,6 +29,8 @@ module chn_delta_match
   localparam int unsigned WIDTH_S3 = WIDTH_S2 / REDUCE;
   localparam int unsigned WIDTH_S4 = WIDTH_S3 / REDUCE;
   localparam int unsigned WIDTH_S5 = WIDTH_S4 / REDUCE;
+  localparam int unsigned MATCH_WORDS = (ADDR_W + MATCH_WORD_W - 1) / MATCH_WORD_W;
+  localparam int unsigned WORD_W = ADDR_W / MATCH_WORDS;
 
   // ===========================================================================
   // Reduction helpers
@@ -42,33 +51,42 @@ module chn_delta_match
   // Cycle 1: compare against every entry
   // ===========================================================================
 
-  logic       [WIDTH_S2-1:0] entry_match;
-  delta_hit_t [WIDTH_S2-1:0] hit_s2;
+  // Compare words, joined in cycle 2
+  logic [WIDTH_S2-1:0][MATCH_WORDS-1:0] word_match;
 
   always_comb begin
     for (int entry = 0; entry < WIDTH_S2; entry++) begin
-      entry_match[entry] = slot_s1.valid && !slot_s1.token && entry_visible[entry] &&
-          (entry_route[entry].vrf == slot_s1.vrf) &&
-          (((slot_s1.addr ^ entry_route[entry].prefix) & len_mask(entry_route[entry].len)) == '0);
+      logic              candidate;
+      logic [ADDR_W-1:0] mask;
+      logic [ADDR_W-1:0] differ;
+      candidate = slot_s1.valid && !slot_s1.token && entry_visible[entry] && (entry_route[entry].vrf == slot_s1.vrf);
+      for (int position = 0; position < ADDR_W; position++) begin
+        mask[ADDR_W-1-position] = (entry_route[entry].len > LEN_W'(position));
+      end
+      differ = (slot_s1.addr ^ entry_route[entry].prefix) & mask;
+      for (int word = 0; word < MATCH_WORDS; word++) begin
+        word_match[entry][word] = candidate && (differ[word*WORD_W+:WORD_W] == '0);
+      end
     end
   end
 
-  // Each matching entry's result is captured here, so a write after cycle 1 cannot reach this lookup
-  logic   [WIDTH_S2-1:0]            match_s2;
-  logic   [WIDTH_S2-1:0][LEN_W-1:0] len_s2;
-  route_t [WIDTH_S2-1:0]            result_s2;
+  // Each candidate's result is captured here, so a write after cycle 1 cannot reach this lookup. The
+  // load needs one matching word only, which keeps it off the full-width compare.
+  logic   [WIDTH_S2-1:0][MATCH_WORDS-1:0] match_s2;
+  logic   [WIDTH_S2-1:0][      LEN_W-1:0] len_s2;
+  route_t [WIDTH_S2-1:0]                  result_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       match_s2 <= '0;
     end else begin
-      match_s2 <= entry_match;
+      match_s2 <= word_match;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < WIDTH_S2; entry++) begin
-      if (entry_match[entry]) begin
+      if (word_match[entry][0]) begin
         len_s2[entry] <= entry_route[entry].len;
         if (entry_route[entry].del) begin
           result_s2[entry] <= entry_route[entry].fallback;
@@ -79,9 +97,11 @@ module chn_delta_match
     end
   end
 
+  delta_hit_t [WIDTH_S2-1:0] hit_s2;
+
   always_comb begin
     for (int entry = 0; entry < WIDTH_S2; entry++) begin
-      hit_s2[entry].match  = match_s2[entry];
+      hit_s2[entry].match  = &match_s2[entry];
       hit_s2[entry].len    = len_s2[entry];
       hit_s2[entry].result = result_s2[entry];
     end

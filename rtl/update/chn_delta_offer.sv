@@ -3,10 +3,16 @@
 // =============================================================================
 
 module chn_delta_offer
-  import chn_pkg::*;
+  import chn_pkg::DELTA_ENTRIES;
+  import chn_pkg::DELTA_IDX_W;
+  import chn_pkg::MAX_VRF;
+  import chn_pkg::VRF_W;
+  import chn_pkg::G1_INDEX_W;
   import chn_delta_pkg::*;
 #(
-    parameter int unsigned NUM_VRF = 16
+    parameter int unsigned NUM_VRF       = 16,
+    parameter type         delta_route_t = chn_pkg::delta_route_t,
+    parameter int unsigned LEN_W         = chn_pkg::LEN_W
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -37,7 +43,7 @@ module chn_delta_offer
   // Level-1 entries of length 1 to 9 span several groups and are merged in steps
   always_comb begin
     for (int entry = 0; entry < DELTA_ENTRIES; entry++) begin
-      entry_short[entry] = !long_entry(entry_route[entry].len);
+      entry_short[entry] = (entry_route[entry].len == '0) || (entry_route[entry].len >= LEN_W'(G1_INDEX_W));
     end
   end
 

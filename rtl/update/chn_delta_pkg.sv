@@ -20,13 +20,6 @@ package chn_delta_pkg;
     ENTRY_SHADOWED = 3'd4
   } entry_state_e;
 
-  // Key of a route, as compared by decisions and retirement
-  typedef struct packed {
-    logic [VRF_W-1:0]  vrf;
-    logic [ADDR_W-1:0] prefix;
-    logic [LEN_W-1:0]  len;
-  } delta_key_t;
-
   // ===========================================================================
   // Sizes
   // ===========================================================================
@@ -38,18 +31,16 @@ package chn_delta_pkg;
   // Decision request to done pulse, in cycles
   localparam int unsigned DECIDE_LATENCY = 5;
 
+  // Lookup slot to longest match, in cycles
+  localparam int unsigned MATCH_CYCLES = 5;
+
+  // Widest address compare made in one cycle. A wider one is split into words
+  // that are joined in the next cycle.
+  localparam int unsigned MATCH_WORD_W = 32;
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
-
-  // Prefix mask as a thermometer code, cheaper than a shift when built per entry
-  function automatic logic [ADDR_W-1:0] len_mask(input logic [LEN_W-1:0] len);
-    logic [ADDR_W-1:0] mask;
-    for (int position = 0; position < ADDR_W; position++) begin
-      mask[ADDR_W-1-position] = (len > LEN_W'(position));
-    end
-    return mask;
-  endfunction
 
   // Round robin pick over VRFs, first request after the last one served
   typedef struct packed {

@@ -3,10 +3,24 @@
 // =============================================================================
 
 module chn_upd_proc
-  import chn_pkg::*;
+  import chn_pkg::MAX_VRF;
+  import chn_pkg::VRF_W;
+  import chn_pkg::CMD_DATA_W;
+  import chn_pkg::STS_DATA_W;
+  import chn_pkg::VRF_QUEUE_DEPTH;
+  import chn_pkg::STS_OK;
+  import chn_pkg::STS_FULL;
+  import chn_pkg::STS_MALFORMED;
+  import chn_pkg::status_e;
+  import chn_pkg::sts_beat_t;
   import chn_delta_pkg::*;
 #(
-    parameter int unsigned NUM_VRF = 16
+    parameter int unsigned NUM_VRF    = 16,
+    parameter type         cmd_t      = chn_pkg::cmd_t,
+    parameter type         cmd_head_t = chn_pkg::cmd_beat_t,
+    parameter int unsigned ADDR_W     = chn_pkg::ADDR_W,
+    parameter int unsigned LEN_W      = chn_pkg::LEN_W,
+    parameter int unsigned CMD_BEATS  = 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -82,17 +96,56 @@ module chn_upd_proc
   // Room for an answer to every beat in the intake and to one more
   assign parse_room = ready_en_q && ((32'(imm_count) + 32'(parse_pending)) < IMM_DEPTH);
 
-  chn_cmd_parse #(
-      .NUM_VRF(NUM_VRF)
-  ) u_parse (
+  logic                   frame_valid;
+  logic                   frame_whole;
+  cmd_head_t              frame_head;
+  logic      [ADDR_W-1:0] frame_prefix;
+
+  // Frame format of the engine's command stream
+  if (CMD_BEATS == 1) begin : g_parse
+    chn_cmd_parse u_parse (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cmd_tvalid  (cmd_tvalid),
+        .cmd_tready  (cmd_tready),
+        .cmd_tdata   (cmd_tdata),
+        .cmd_tlast   (cmd_tlast),
+        .parse_room  (parse_room),
+        .frame_valid (frame_valid),
+        .frame_whole (frame_whole),
+        .frame_head  (frame_head),
+        .frame_prefix(frame_prefix)
+    );
+  end else begin : g_parse
+    chn_lpm6_cmd_parse u_parse (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cmd_tvalid  (cmd_tvalid),
+        .cmd_tready  (cmd_tready),
+        .cmd_tdata   (cmd_tdata),
+        .cmd_tlast   (cmd_tlast),
+        .parse_room  (parse_room),
+        .frame_valid (frame_valid),
+        .frame_whole (frame_whole),
+        .frame_head  (frame_head),
+        .frame_prefix(frame_prefix)
+    );
+  end
+
+  chn_cmd_check #(
+      .NUM_VRF(NUM_VRF),
+      .head_t (cmd_head_t),
+      .cmd_t  (cmd_t),
+      .ADDR_W (ADDR_W),
+      .LEN_W  (LEN_W)
+  ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_vrf_enable (cfg_vrf_enable),
-      .cmd_tvalid     (cmd_tvalid),
-      .cmd_tready     (cmd_tready),
-      .cmd_tdata      (cmd_tdata),
-      .cmd_tlast      (cmd_tlast),
-      .parse_room     (parse_room),
+      .frame_valid    (frame_valid),
+      .frame_whole    (frame_whole),
+      .frame_head     (frame_head),
+      .frame_prefix   (frame_prefix),
       .parse_valid    (parse_valid),
       .parse_malformed(parse_malformed),
       .parse_cmd      (parse_cmd),

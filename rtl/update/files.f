@@ -3,5 +3,6 @@ rtl/update/chn_delta_find.sv
 rtl/update/chn_delta_match.sv
 rtl/update/chn_delta_offer.sv
 rtl/update/chn_delta_buf.sv
+rtl/update/chn_cmd_check.sv
 rtl/update/chn_cmd_parse.sv
 rtl/update/chn_upd_proc.sv

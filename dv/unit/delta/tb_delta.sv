@@ -113,6 +113,7 @@ module tb
     int           state;
     delta_route_t route;
     bit           charged;
+    bit           shared;
     int           idx;
     longint       eligible_since;
     int           passed_over;
@@ -129,14 +130,6 @@ module tb
         ((outer.prefix ^ inner.prefix) & prefix_mask(outer.len)) == '0;
   endfunction
 
-  function automatic int model_used(input int vrf);
-    int count = 0;
-    foreach (model[slot]) begin
-      if (model[slot].live && model[slot].route.vrf == vrf) count++;
-    end
-    return count;
-  endfunction
-
   function automatic int model_total();
     int count = 0;
     foreach (model[slot]) begin
@@ -145,16 +138,23 @@ module tb
     return count;
   endfunction
 
-  // Entries a command of this VRF may still take, reserved first then shared
-  function automatic int model_available(input int vrf);
+  // A new entry counts against its VRF's reserved entries or the shared ones until it leaves. A
+  // delete may take all 8 reserved and the last shared entry, an add or modify 7 and never the last.
+  function automatic void model_room(input int vrf, input bit del, output bit room, output bit shared);
+    int reserved_used = 0;
     int shared_used = 0;
-    int own_used;
-    for (int other = 0; other < NUM_VRF; other++) begin
-      int used = model_used(other);
-      if (used > DELTA_RESERVED) shared_used += used - DELTA_RESERVED;
+    int limit;
+    foreach (model[slot]) begin
+      if (!model[slot].live) continue;
+      if (model[slot].shared) begin
+        shared_used++;
+      end else if (model[slot].route.vrf == vrf) begin
+        reserved_used++;
+      end
     end
-    own_used = model_used(vrf);
-    return ((own_used < DELTA_RESERVED) ? DELTA_RESERVED - own_used : 0) + SHARED_ENTRIES - shared_used;
+    limit  = del ? DELTA_RESERVED : DELTA_RESERVED - 1;
+    shared = reserved_used >= limit;
+    room   = !shared || (SHARED_ENTRIES - shared_used >= (del ? 1 : 2));
   endfunction
 
   function automatic int find_pending(input delta_route_t key);
@@ -220,7 +220,8 @@ module tb
   bit                             dec_open;
   longint                         dec_issue_cycle;
   delta_route_t                   dec_route;
-  int                             dec_avail;
+  bit                             dec_room;
+  bit                             dec_shared;
   bit                             expect_done;
   longint                         expect_done_cycle;
   bit                             expect_ok;
@@ -445,6 +446,7 @@ module tb
             state: M_RESERVED,
             route: dec_route,
             charged: 1'b0,
+            shared: dec_shared,
             idx: -1,
             eligible_since: -1,
             passed_over: 0
@@ -478,7 +480,7 @@ module tb
         dec_route.fallback = upd_delta_dec_cmd.fallback;
       end
       if (dec_open && cycle == dec_issue_cycle + 2) begin
-        dec_avail = model_available(int'(dec_route.vrf));
+        model_room(int'(dec_route.vrf), dec_route.del, dec_room, dec_shared);
       end
       if (dec_open && cycle == dec_issue_cycle + DECIDE_CYCLES - 1) begin
         target = find_pending(dec_route);
@@ -492,7 +494,7 @@ module tb
           lock_new      = 1'b0;
           lock_held     = 1'b1;
         end else begin
-          expect_ok     = dec_avail >= (dec_route.del ? 1 : 2);
+          expect_ok     = dec_room;
           expect_charge = expect_ok && !dec_route.del;
           if (expect_ok) begin
             lock_slot    = free_slot();
@@ -884,7 +886,8 @@ module tb
     drain();
   endtask
 
-  // Fill one VRF to the last-entry rule, then the other to its reserve
+  // Fill the buffer from one VRF, then the other to its reserve. Each VRF's first delete finds the
+  // entry that its adds left.
   task automatic case_full();
     bit ok;
     int added = 0;
@@ -894,17 +897,23 @@ module tb
       if (!ok) break;
       added++;
     end
-    check(added == SHARED_ENTRIES + DELTA_RESERVED - 1, $sformatf("%0d adds before full", added));
+    check(added == DELTA_RESERVED - 1 + SHARED_ENTRIES - 1, $sformatf("%0d adds before full", added));
     command(make_cmd(1'b1, 0, 32'h0c00_0000, 24, 0, 1'b0, 0, 0), 0, 1'b0, ok);
-    check(ok, "delete refused on the last entry");
+    check(ok, "delete refused on the last reserved entry");
     command(make_cmd(1'b1, 0, 32'h0c00_0100, 24, 0, 1'b0, 0, 0), 0, 1'b0, ok);
+    check(ok, "delete refused on the last shared entry");
+    command(make_cmd(1'b1, 0, 32'h0c00_0200, 24, 0, 1'b0, 0, 0), 0, 1'b0, ok);
     check(!ok, "delete accepted with no entry left");
     command(make_cmd(1'b0, 0, 32'h0b00_0000, 24, 77, 1'b0, 0, 0), 0, 1'b0, ok);
     check(ok, "overwrite refused while full");
     for (int index = 0; index < DELTA_RESERVED; index++) begin
       command(make_cmd(1'b0, 1, 32'h0d00_0000 + (index << 8), 24, index, 1'b0, 0, 0), 0, 1'b0, ok);
+      check(ok == (index < DELTA_RESERVED - 1), $sformatf("add %0d of the second VRF answered %0b", index, ok));
     end
     command(make_cmd(1'b1, 1, 32'h0e00_0000, 24, 0, 1'b0, 0, 0), 0, 1'b0, ok);
+    check(ok, "first delete of the second VRF refused");
+    command(make_cmd(1'b1, 1, 32'h0e00_0100, 24, 0, 1'b0, 0, 0), 0, 1'b0, ok);
+    check(!ok, "second delete of the second VRF accepted with no entry left");
     command(make_cmd(1'b0, 1, 32'h0d00_0000, 24, 5, 1'b0, 0, 0), 0, 1'b1, ok);
     drain();
   endtask
@@ -1109,6 +1118,7 @@ module tb
           state: 0,
           route: '0,
           charged: 1'b0,
+          shared: 1'b0,
           idx: -1,
           eligible_since: -1,
           passed_over: 0
