@@ -28,8 +28,8 @@ Specification.
    ``chn_lpm6_chunk_stage``      stages 2 to 15, path compare, cover and leaf
    ``chn_lpm6_resolve``          delta rule, default routes, results in order
    ``chn_lpm6_cmd_parse``        two-beat command frames
-   ``chn_lpm6_upd_proc``         validation, per-VRF queues, decisions, status
-   ``chn_lpm6_delta_buf``        256 entries, commit, fallback rewrite, match
+   ``chn_upd_proc``              validation, per-VRF queues, decisions, status
+   ``chn_delta_buf``             256 entries, commit, fallback rewrite, match
    ``chn_lpm6_merge``            walk, build, commit and covers copy-on-write
    ``chn_lpm6_alloc``            29 paged buddy pools, holds, quota, reclaim
    ``chn_lpm6_regs``             APB4 registers and counters
@@ -346,8 +346,14 @@ The update path takes two-beat command frames, decides them one at a time
 against the delta buffer and the allocator, and returns one status per frame.
 The delta buffer holds the committed entries, matches every lookup against
 them and hands them to the merge engine. The allocator owns the 29 pools, the
-page holds and the fraction quota. The units and their files are listed below.
-All of them sit in ``rtl/lpm6`` and are named in ``rtl/lpm6/files_update.f``.
+page holds and the fraction quota. The units are listed below and named in
+``rtl/lpm6/files_update.f``.
+
+The update processor, the command check and the delta buffer with its match,
+offer and search units are the IPv4 engine's units in ``rtl/update``. The top
+sets their types and widths to the IPv6 ones, the update processor's
+``CMD_BEATS`` to 2, which selects the two-beat parser, and the delta buffer's
+``HIT_CYCLES`` to the resolve cycle.
 
 .. list-table::
    :header-rows: 1
@@ -355,20 +361,20 @@ All of them sit in ``rtl/lpm6`` and are named in ``rtl/lpm6/files_update.f``.
    * - Module
      - Contains
    * - ``chn_lpm6_cmd_parse``
-     - frame collection, validation, checked command two cycles after the last
-       beat
-   * - ``chn_lpm6_upd_proc``
+     - frame collection, frame register one cycle after the last beat
+   * - ``chn_cmd_check``
+     - validation, checked command one cycle after the frame register
+   * - ``chn_upd_proc``
      - per-VRF queues of 4 (``chn_fifo``), immediate answers, decision
        sequencer, status output, status counter strobes
-   * - ``chn_lpm6_delta_buf``
-     - 256 entries with state, charge and twin flags, decision pipeline,
-       lock, retirement, fallback rewrite, reservation counters
-   * - ``chn_lpm6_delta_match``
-     - 128-bit masked compare and the longest-match reduction
-   * - ``chn_lpm6_delta_offer``
+   * - ``chn_delta_buf``
+     - 256 entries with state, charge, twin and shared flags, decision
+       pipeline, lock, retirement, fallback rewrite, reservation counters,
+       delay to the resolve stage
+   * - ``chn_delta_match``
+     - masked compare in 32-bit words and the longest-match reduction
+   * - ``chn_delta_offer``
      - round robin offer to the merge engine, rounds between long-entry steps
-   * - ``chn_lpm6_delta_pkg``
-     - entry key, thermometer prefix mask, match timing constants
    * - ``chn_lpm6_alloc``
      - 29 ``chn_alloc_pool`` instances, request and free routing, reclaim
        queue, pool query
@@ -378,10 +384,9 @@ All of them sit in ``rtl/lpm6`` and are named in ``rtl/lpm6/files_update.f``.
    * - ``chn_lpm6_alloc_reclaim``
      - 8-deep queue that holds each free for L + 8 = 118 cycles
 
-``chn_delta_find`` and ``chn_delta_pkg`` of the IPv4 engine and
-``chn_alloc_pool`` are instantiated unchanged. The IPv4 units below were
-written again with the IPv6 types, and each could be shared later through a
-type parameter.
+``chn_delta_find``, ``chn_delta_pkg`` and ``chn_alloc_pool`` are
+instantiated unchanged. The IPv4 units below were written again with the IPv6
+types, and each could be shared later through a type parameter.
 
 .. list-table::
    :header-rows: 1
@@ -389,18 +394,6 @@ type parameter.
    * - IPv4 unit
      - IPv6 unit
      - What differs
-   * - ``chn_cmd_parse``
-     - ``chn_lpm6_cmd_parse``
-     - two-beat frames, 128-bit prefix, 8-bit length
-   * - ``chn_upd_proc``
-     - ``chn_lpm6_upd_proc``
-     - command type and parser only
-   * - ``chn_delta_buf``
-     - ``chn_lpm6_delta_buf``
-     - entry type, mask function, resolve delay
-   * - ``chn_delta_offer``
-     - ``chn_lpm6_delta_offer``
-     - entry type and the long-entry test
    * - ``chn_alloc_reclaim``
      - ``chn_lpm6_alloc_reclaim``
      - free request type (5-bit pool number)
@@ -469,7 +462,7 @@ shadowed), a charge flag, a twin flag and a shared flag. The state machine, the
 lock from decision to write, the overwrite of a pending twin and the shadowing
 of a frozen twin are those of the IPv4 buffer.
 
-The reservation counters differ from the IPv4 buffer. A reserved count per VRF
+A reserved count per VRF
 and one shared count follow the shared flag of every entry, which is set when
 the entry is taken and read back when it retires or is cancelled, so an entry
 returns to the part it was counted in. The decision samples the requester's
@@ -485,13 +478,14 @@ sampled answer is safe.
 The match reads the entries once, in the cycle of ``slot_s1``, so a lookup
 sees the buffer exactly as it stood one cycle after its acceptance, which is
 the commit rule with K = 1. In that cycle each visible entry of the slot's VRF
-compares the masked address in four 32-bit words and captures its length and
-result (its own route, or the fallback of a tombstone). The next cycle joins
-the four word results into the entry match and takes the first 4:1 step of the
-longest-match reduction, and three more 4:1 steps follow, so the hit is ready
-five cycles after the slot. A reset delay line of 100 stages then presents it
-at cycle ``L6_CYC_RESOLVE`` (106), and the top wires it to the resolve stage
-unchanged. On equal lengths the lower entry wins, but two visible entries
+compares the masked address in four 32-bit words, and an entry whose lowest
+word matches captures its length and result (its own route, or the fallback
+of a tombstone). The next cycle joins the four word results into the entry
+match and takes the first 4:1 step of the longest-match reduction, and three
+more 4:1 steps follow, so the hit is ready five cycles after the slot. A reset
+delay line of 100 stages in the delta buffer then presents it at cycle
+``L6_CYC_RESOLVE`` (106), and the top wires it to the resolve stage
+unchanged. The IPv4 engine uses the same match with one 32-bit word. On equal lengths the lower entry wins, but two visible entries
 never share a key, so the choice never decides a result. The match stages
 are listed below.
 
@@ -512,7 +506,7 @@ are listed below.
 3.4.3 Offer to the merge engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The offer unit is the IPv4 one with the IPv6 types. It serves VRFs round
+The offer unit serves VRFs round
 robin, searches inside the picked VRF from the entry after its last offer, and
 runs the rounds of short entries between the group steps of a long entry
 (length 1 to 9) with a snapshot taken at each round start.
@@ -563,9 +557,12 @@ changes.
 ------------
 
 The checkers are bound modules in ``rtl/chk``, listed in
-``rtl/chk/lpm6_update_chk.f``. ``chn_lpm6_update_chk`` covers the status
-stream, queue room, the single open decision and charge, and commits only
-after an ok status. ``chn_lpm6_delta_chk`` covers one visible entry per key,
+``rtl/chk/lpm6_update_chk.f``. ``chn_update_chk`` and ``chn_delta_chk`` are
+the IPv4 engine's checkers, bound to the update processor and the delta
+buffer of either engine with the widths of the bound instance.
+``chn_update_chk`` covers the status stream, queue room, the single open
+decision and charge, and commits only after an ok status. ``chn_delta_chk``
+covers one visible entry per key,
 the reservation counters against the entry states, entries owned by present
 VRFs only, the lock target, the offer (pending, unlocked, stable, no frozen
 twin), retirement of taken entries only, the decision latency and the round
