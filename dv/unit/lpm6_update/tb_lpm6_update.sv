@@ -1213,6 +1213,8 @@ module tb
   // Adds stop one short of their VRF's reserve and leave the last shared
   // entry, so each VRF still has an entry for a delete
   task automatic directed_entries();
+    // Off the clock edge, so the stub and the generator see one value
+    @(negedge clk);
     phase         = PHASE_DIRECTED;
     stub_all_ok   = 1'b1;
     take_percent  = 0;
@@ -1326,10 +1328,10 @@ module tb
     drain();
 
     // A disabled VRF turns its commands malformed
-    cfg_vrf_enable[NUM_VRF-1] = 1'b0;
+    cfg_vrf_enable[NUM_VRF-1] <= 1'b0;
     run_phase(PHASE_DISABLED, PHASE_CMDS / 4);
     drain();
-    cfg_vrf_enable[NUM_VRF-1] = 1'b1;
+    cfg_vrf_enable[NUM_VRF-1] <= 1'b1;
 
     directed_entries();
     directed_status_at_once();
