@@ -629,7 +629,10 @@ then rewrites the covers of the nodes directly below the route. Every access
 goes through a 2-deep request queue per trie RAM, and the engine asks for merge
 slots while any queue holds a request. The modules are listed below. They sit in
 ``rtl/lpm6`` and are named in ``rtl/lpm6/files_merge.f``, which also takes the
-IPv4 engine's ``chn_merge_decode`` and ``chn_merge_format`` unchanged.
+IPv4 engine's ``chn_merge_decode``, ``chn_merge_format`` and ``chn_merge_build``.
+The builder is instanced with the IPv6 leaf, configuration and result types and
+``COMPRESSED`` set, which adds the two set positions, the pointer results and a
+registered join stage.
 
 .. list-table::
    :header-rows: 1
@@ -644,7 +647,7 @@ IPv4 engine's ``chn_merge_decode`` and ``chn_merge_format`` unchanged.
        check, step end
    * - ``chn_lpm6_merge_entry``
      - stage, position range, leaf rule and cover rule of the entry
-   * - ``chn_lpm6_merge_build``
+   * - ``chn_merge_build``
      - position stream, leaf rule, up to two pointer positions set, join rule,
        leaf packing, pointers in range for the cover rewrite
    * - ``chn_lpm6_merge_store``

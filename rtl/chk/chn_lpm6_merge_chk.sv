@@ -5,6 +5,7 @@
 module chn_lpm6_merge_chk
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 (
     input logic clk,

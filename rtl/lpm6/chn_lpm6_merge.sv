@@ -5,6 +5,7 @@
 module chn_lpm6_merge
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 #(
     // Pool sizes are fixed by the allocator, the engine only carries addresses
@@ -91,18 +92,18 @@ module chn_lpm6_merge
   logic                                                         seq_intake_present;
 
   logic                                                         seq_build_load_valid;
-  logic             [  M6_BUF_ADDR_W-1:0]                       seq_build_load_addr;
+  logic             [     BUF_ADDR_W-1:0]                       seq_build_load_addr;
   logic             [ M6_LEAF_WORD_W-1:0]                       seq_build_load_data;
   logic                                                         seq_build_start;
   m6_build_cfg_t                                                seq_build_cfg;
-  logic             [   M6_POSITIONS-1:0]                       seq_build_heads_old;
+  logic             [CHUNK_POSITIONS-1:0]                       seq_build_heads_old;
   logic                                                         build_seq_done;
   m6_build_result_t                                             build_result;
-  logic             [   M6_POSITIONS-1:0]                       build_heads_new;
-  logic             [M6_COUNT_GROUPS-1:0][      M6_COUNT_W-1:0] build_count_before;
+  logic             [CHUNK_POSITIONS-1:0]                       build_heads_new;
+  logic             [   COUNT_GROUPS-1:0][     POS_COUNT_W-1:0] build_count_before;
   logic             [   SPARSE_HEADS-1:0][          HEAD_W-1:0] build_sparse_head;
   logic                                                         store_build_read_valid;
-  logic             [  M6_BUF_ADDR_W-1:0]                       store_build_read_addr;
+  logic             [     BUF_ADDR_W-1:0]                       store_build_read_addr;
   logic                                                         build_store_read_valid;
   logic             [ M6_LEAF_WORD_W-1:0]                       build_store_read_data;
   logic                                                         build_cover_push_valid;
@@ -421,7 +422,15 @@ module chn_lpm6_merge
       .cover_seq_present   (cover_seq_present)
   );
 
-  chn_lpm6_merge_build u_build (
+  chn_merge_build #(
+      .LEAF_T     (l6_leaf_t),
+      .CFG_T      (m6_build_cfg_t),
+      .RESULT_T   (m6_build_result_t),
+      .PUSH_T     (l6_leaf_t),
+      .ROUTE_LEN_W(L6_LEN_W),
+      .WORD_W     (M6_LEAF_WORD_W),
+      .COMPRESSED (1'b1)
+  ) u_build (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_build_load_valid  (seq_build_load_valid),
@@ -440,7 +449,7 @@ module chn_lpm6_merge
       .build_seq_read_valid  (build_store_read_valid),
       .build_seq_read_data   (build_store_read_data),
       .build_cover_push_valid(build_cover_push_valid),
-      .build_cover_push_leaf (build_cover_push_leaf)
+      .build_cover_push_ptr  (build_cover_push_leaf)
   );
 
   chn_lpm6_merge_store u_store (

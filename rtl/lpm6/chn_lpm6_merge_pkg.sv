@@ -6,27 +6,17 @@ package chn_lpm6_merge_pkg;
 
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned M6_POSITIONS = 256;
-  localparam int unsigned M6_GROUP_POSITIONS = 64;
-  localparam int unsigned M6_BUF_WORDS = M6_POSITIONS / L6_LEAVES_PER_WORD;
-  localparam int unsigned M6_BUF_ADDR_W = $clog2(M6_BUF_WORDS);
-  localparam int unsigned M6_COUNT_W = $clog2(M6_POSITIONS + 1);
-  localparam int unsigned M6_COUNT_GROUPS = M6_POSITIONS / CODEWORD_W;
-  localparam int unsigned M6_DENSE_WORDS = 4;
   localparam int unsigned M6_QUEUE_DEPTH = 2;
   localparam int unsigned M6_QUEUE_COUNT_W = $clog2(M6_QUEUE_DEPTH + 1);
   localparam int unsigned M6_COVER_DEPTH = 256;
-  localparam int unsigned M6_FREE_SLOTS = 8;
   localparam int unsigned M6_LEAF_WORD_W = L6_LEAF_W * L6_LEAVES_PER_WORD;  // 96
   localparam int unsigned M6_PATH_DEPTH = 3;
-
-  localparam int unsigned M6_CLASS_SPARSE = 0;
-  localparam int unsigned M6_CLASS_DENSE = 2;
 
   // Cycles after a token grant until it has passed the default route RAM
   localparam int unsigned M6_TOKEN_FLIGHT = L6_LATENCY + 4;
@@ -36,14 +26,8 @@ package chn_lpm6_merge_pkg;
   // Builder
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    M6_RULE_NONE   = 2'd0,
-    M6_RULE_ADD    = 2'd1,
-    M6_RULE_DELETE = 2'd2
-  } m6_rule_e;
-
   typedef struct packed {
-    m6_rule_e               rule;
+    build_op_e              op;
     logic                   empty_node;
     logic [HEAD_W-1:0]      last_position;
     logic [HEAD_W-1:0]      range_low;
@@ -57,14 +41,14 @@ package chn_lpm6_merge_pkg;
   } m6_build_cfg_t;
 
   typedef struct packed {
-    logic                  changed;
-    logic                  occupied;
-    logic                  routes;
-    logic [1:0]            pointers;
-    logic                  present;
-    logic                  pointer_in_range;
-    logic [M6_COUNT_W-1:0] count;
-    l6_leaf_t              pointer_leaf;
+    logic                   changed;
+    logic                   occupied;
+    logic                   routes;
+    logic [1:0]             pointers;
+    logic                   present;
+    logic                   pointer_in_range;
+    logic [POS_COUNT_W-1:0] count;
+    l6_leaf_t               pointer_leaf;
   } m6_build_result_t;
 
   // ===========================================================================
@@ -115,7 +99,7 @@ package chn_lpm6_merge_pkg;
     logic                   group;
     logic [L6_STAGE_W-1:0]  stage;
     logic                   dense;
-    logic [M6_COUNT_W-1:0]  words;
+    logic [POS_COUNT_W-1:0] words;
     logic [CLASS_W-1:0]     segment_class;
     logic                   segment_lent;
     logic [POOL_ADDR_W-1:0] segment_addr;
@@ -186,24 +170,6 @@ package chn_lpm6_merge_pkg;
   // Longest length a stage holds
   function automatic logic [L6_LEN_W-1:0] m6_level_top(input logic [L6_STAGE_W-1:0] stage);
     return (stage <= L6_STAGE_W'(1)) ? L6_LEN_W'(16) : L6_LEN_W'({stage, 3'b000} + 8'd8);
-  endfunction
-
-  // Size class of a segment of count leaves
-  function automatic logic [CLASS_W-1:0] m6_segment_class(input logic [M6_COUNT_W-1:0] count);
-    logic [M6_COUNT_W-1:0] words_minus_one;
-    logic [   CLASS_W-1:0] size_class;
-    words_minus_one = ((count + M6_COUNT_W'(3)) >> 2) - M6_COUNT_W'(1);
-    size_class      = '0;
-    for (int unsigned bit_index = 0; bit_index < M6_COUNT_W; bit_index++) begin
-      if (words_minus_one[bit_index]) begin
-        size_class = CLASS_W'(bit_index + 1);
-      end
-    end
-    return size_class;
-  endfunction
-
-  function automatic logic [M6_COUNT_W-1:0] m6_segment_words(input logic [M6_COUNT_W-1:0] count);
-    return (count + M6_COUNT_W'(3)) >> 2;
   endfunction
 
 endpackage

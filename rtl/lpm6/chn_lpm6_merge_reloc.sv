@@ -5,6 +5,7 @@
 module chn_lpm6_merge_reloc
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 (
     input logic clk,
@@ -77,7 +78,7 @@ module chn_lpm6_merge_reloc
   logic                          segment_todo_q;
   logic                          chunk_todo_q;
   logic      [  POOL_ADDR_W-1:0] new_addr_q;
-  logic      [   M6_COUNT_W-1:0] word_q;
+  logic      [  POS_COUNT_W-1:0] word_q;
   logic      [L6_RAM_DATA_W-1:0] data_q;
   logic                          cover_q;
 
@@ -89,8 +90,8 @@ module chn_lpm6_merge_reloc
   l6_ram_t                       block_ram;
   l6_ram_t                       copy_ram;
   logic      [  POOL_ADDR_W-1:0] old_addr;
-  logic      [   M6_COUNT_W-1:0] copy_words;
-  logic      [   M6_COUNT_W-1:0] ref_words;
+  logic      [  POS_COUNT_W-1:0] copy_words;
+  logic      [  POS_COUNT_W-1:0] ref_words;
   l6_ram_t                       ref_ram;
   logic      [  POOL_ADDR_W-1:0] ref_addr;
   logic      [      CLASS_W-1:0] block_class;
@@ -122,16 +123,16 @@ module chn_lpm6_merge_reloc
   assign pool = (move_q == MOVE_CHUNK) ? chunk_pool_q : segment_pool_q;
   assign block_ram = (move_q == MOVE_CHUNK) ? chunk_ram_q : segment_ram_q;
   assign old_addr = (move_q == MOVE_CHUNK) ? rec_q.chunk_addr : rec_q.segment_addr;
-  assign copy_words = (move_q == MOVE_CHUNK) ? (rec_q.dense ? M6_COUNT_W'(4) : M6_COUNT_W'(1)) : rec_q.words;
+  assign copy_words = (move_q == MOVE_CHUNK) ? (rec_q.dense ? POS_COUNT_W'(4) : POS_COUNT_W'(1)) : rec_q.words;
   assign block_class = (move_q == MOVE_CHUNK) ?
-                       (rec_q.dense ? CLASS_W'(M6_CLASS_DENSE) : CLASS_W'(M6_CLASS_SPARSE)) : rec_q.segment_class;
+                       (rec_q.dense ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE)) : rec_q.segment_class;
 
   // A moved chunk takes its cover word along
   assign copy_ram = cover_q ? cover_ram_q : block_ram;
 
   // The referrer of a segment is the group word or the chunk words, that of
   // a chunk its parent's pointer leaf word
-  assign ref_words = ((move_q == MOVE_SEGMENT) && !rec_q.group && rec_q.dense) ? M6_COUNT_W'(4) : M6_COUNT_W'(1);
+  assign ref_words = ((move_q == MOVE_SEGMENT) && !rec_q.group && rec_q.dense) ? POS_COUNT_W'(4) : POS_COUNT_W'(1);
   assign ref_ram = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? chunk_ram_q : rec_q.ref_ram;
   assign ref_addr = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? (rec_q.chunk_addr | POOL_ADDR_W'(word_q)) :
                     rec_q.ref_addr;

@@ -5,6 +5,7 @@
 module chn_lpm6_merge_seq
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 (
     input logic clk,
@@ -25,15 +26,15 @@ module chn_lpm6_merge_seq
     input  logic                                                ramq_seq_idle,
 
     // Builder
-    output logic                                  seq_build_load_valid,
-    output logic             [ M6_BUF_ADDR_W-1:0] seq_build_load_addr,
-    output logic             [M6_LEAF_WORD_W-1:0] seq_build_load_data,
-    output logic                                  seq_build_start,
-    output m6_build_cfg_t                         seq_build_cfg,
-    output logic             [  M6_POSITIONS-1:0] seq_build_heads_old,
-    input  logic                                  build_seq_done,
+    output logic                                   seq_build_load_valid,
+    output logic             [     BUF_ADDR_W-1:0] seq_build_load_addr,
+    output logic             [ M6_LEAF_WORD_W-1:0] seq_build_load_data,
+    output logic                                   seq_build_start,
+    output m6_build_cfg_t                          seq_build_cfg,
+    output logic             [CHUNK_POSITIONS-1:0] seq_build_heads_old,
+    input  logic                                   build_seq_done,
     // verilator lint_off UNUSEDSIGNAL
-    input  m6_build_result_t                      build_seq_result,
+    input  m6_build_result_t                       build_seq_result,
     // verilator lint_on UNUSEDSIGNAL
 
     // Store
@@ -109,59 +110,59 @@ module chn_lpm6_merge_seq
     CASE_BRANCH
   } case_e;
 
-  state_e                                                state_q;
-  job_e                                                  job_q;
-  case_e                                                 case_q;
-  logic                                                  walk_q;
-  logic                                                  after_covers_q;
-  logic                                                  parent_index_q;
-  logic                                                  present_q;
+  state_e                                                 state_q;
+  job_e                                                   job_q;
+  case_e                                                  case_q;
+  logic                                                   walk_q;
+  logic                                                   after_covers_q;
+  logic                                                   parent_index_q;
+  logic                                                   present_q;
 
   // Entry and long-entry groups
-  l6_delta_route_t                                       entry;
-  logic            [    L6_STAGE_W-1:0]                  route_stage;
-  m6_rule_e                                              entry_rule;
-  l6_leaf_t                                              entry_leaf;
-  l6_route_t                                             entry_cover_route;
-  logic            [        HEAD_W-1:0]                  range_low;
-  logic            [        HEAD_W-1:0]                  range_high;
-  logic            [    G1_INDEX_W-1:0]                  group_q;
+  l6_delta_route_t                                        entry;
+  logic            [     L6_STAGE_W-1:0]                  route_stage;
+  build_op_e                                              entry_rule;
+  l6_leaf_t                                               entry_leaf;
+  l6_route_t                                              entry_cover_route;
+  logic            [         HEAD_W-1:0]                  range_low;
+  logic            [         HEAD_W-1:0]                  range_high;
+  logic            [     G1_INDEX_W-1:0]                  group_q;
 
   // Walk path, node 0 the deepest
-  m6_path_node_t   [ M6_PATH_DEPTH-1:0]                  path_q;
+  m6_path_node_t   [  M6_PATH_DEPTH-1:0]                  path_q;
 
   // Node being loaded and built
-  logic            [    L6_STAGE_W-1:0]                  node_stage_q;
-  logic            [   POOL_ADDR_W-1:0]                  node_addr_q;
-  logic                                                  node_dense_q;
-  logic                                                  node_empty_q;
-  l6_cover_word_t                                        node_cover_q;
-  logic            [M6_DENSE_WORDS-1:0][NODE_WORD_W-1:0] header_q;
-  logic            [  M6_POSITIONS-1:0]                  heads_q;
-  logic            [    M6_COUNT_W-1:0]                  count_q;
-  logic            [   POOL_ADDR_W-1:0]                  base_q;
-  m6_build_cfg_t                                         cfg_q;
-  l6_cover_word_t                                        new_cover_q;
+  logic            [     L6_STAGE_W-1:0]                  node_stage_q;
+  logic            [    POOL_ADDR_W-1:0]                  node_addr_q;
+  logic                                                   node_dense_q;
+  logic                                                   node_empty_q;
+  l6_cover_word_t                                         node_cover_q;
+  logic            [    DENSE_WORDS-1:0][NODE_WORD_W-1:0] header_q;
+  logic            [CHUNK_POSITIONS-1:0]                  heads_q;
+  logic            [    POS_COUNT_W-1:0]                  count_q;
+  logic            [    POOL_ADDR_W-1:0]                  base_q;
+  m6_build_cfg_t                                          cfg_q;
+  l6_cover_word_t                                         new_cover_q;
 
   // Read counters
-  logic            [    M6_COUNT_W-1:0]                  push_count_q;
-  logic            [    M6_COUNT_W-1:0]                  rsp_count_q;
-  logic                                                  cover_sent_q;
-  logic                                                  cover_got_q;
-  logic                                                  child_read_q;
-  logic                                                  collapse_check_q;
-  m6_reloc_t                                             reloc_rec_q;
-  logic                                                  reloc_done_q;
-  logic                                                  covers_run_q;
+  logic            [    POS_COUNT_W-1:0]                  push_count_q;
+  logic            [    POS_COUNT_W-1:0]                  rsp_count_q;
+  logic                                                   cover_sent_q;
+  logic                                                   cover_got_q;
+  logic                                                   child_read_q;
+  logic                                                   collapse_check_q;
+  m6_reloc_t                                              reloc_rec_q;
+  logic                                                   reloc_done_q;
+  logic                                                   covers_run_q;
 
   // New nodes and the pending commit
-  l6_leaf_t                                              child_leaf_q;
-  logic            [    L6_STAGE_W-1:0]                  branch_stage_q;
-  logic                                                  commit_target_q;
-  l6_leaf_t                                              commit_leaf_q;
-  logic                                                  commit_cover_q;
-  l6_route_t                                             child_cover_q;
-  m6_store_cmd_t                                         store_cmd_q;
+  l6_leaf_t                                               child_leaf_q;
+  logic            [     L6_STAGE_W-1:0]                  branch_stage_q;
+  logic                                                   commit_target_q;
+  l6_leaf_t                                               commit_leaf_q;
+  logic                                                   commit_cover_q;
+  l6_route_t                                              child_cover_q;
+  m6_store_cmd_t                                          store_cmd_q;
 
   assign entry = intake_seq_entry;
 
@@ -182,22 +183,22 @@ module chn_lpm6_merge_seq
   // Node geometry and decode
   // ===========================================================================
 
-  logic                       node_group;
-  l6_ram_t                    header_ram;
-  l6_ram_t                    cover_ram;
-  l6_ram_t                    leaf_ram;
-  logic    [             2:0] header_words;
-  logic    [  M6_COUNT_W-1:0] old_words;
-  logic    [      HEAD_W-1:0] node_position;
-  logic    [M6_POSITIONS-1:0] decoded_heads;
-  logic    [  M6_COUNT_W-1:0] decoded_count;
-  logic    [ POOL_ADDR_W-1:0] decoded_base;
+  logic                          node_group;
+  l6_ram_t                       header_ram;
+  l6_ram_t                       cover_ram;
+  l6_ram_t                       leaf_ram;
+  logic    [                2:0] header_words;
+  logic    [    POS_COUNT_W-1:0] old_words;
+  logic    [         HEAD_W-1:0] node_position;
+  logic    [CHUNK_POSITIONS-1:0] decoded_heads;
+  logic    [    POS_COUNT_W-1:0] decoded_count;
+  logic    [    POOL_ADDR_W-1:0] decoded_base;
   // The decode's own path outputs are replaced by the two-cycle pick below
   // verilator lint_off UNUSEDSIGNAL
-  logic    [ POOL_ADDR_W-1:0] path_addr;
-  logic    [             1:0] path_lane;
+  logic    [    POOL_ADDR_W-1:0] path_addr;
+  logic    [                1:0] path_lane;
   // verilator lint_on UNUSEDSIGNAL
-  logic    [ POOL_ADDR_W-1:0] group_addr;
+  logic    [    POOL_ADDR_W-1:0] group_addr;
 
   assign node_group = node_stage_q == L6_STAGE_W'(1);
   // RAM numbers follow the node's stage a cycle later, off the queue push
@@ -227,7 +228,7 @@ module chn_lpm6_merge_seq
   assign cover_ram  = cover_ram_q;
   assign leaf_ram   = leaf_ram_q;
   assign header_words = (!node_group && node_dense_q) ? 3'd4 : 3'd1;
-  assign old_words    = m6_segment_words(count_q);
+  assign old_words    = segment_words(count_q);
   // The position is registered while the header words arrive, off the decode path
   logic [HEAD_W-1:0] node_position_q;
 
@@ -367,7 +368,7 @@ module chn_lpm6_merge_seq
   function automatic m6_build_cfg_t cfg_node(input logic [L6_STAGE_W-1:0] stage);
     m6_build_cfg_t cfg;
     cfg               = '0;
-    cfg.last_position = (stage == L6_STAGE_W'(1)) ? HEAD_W'(M6_GROUP_POSITIONS - 1) : HEAD_W'(M6_POSITIONS - 1);
+    cfg.last_position = (stage == L6_STAGE_W'(1)) ? HEAD_W'(GROUP_POSITIONS - 1) : HEAD_W'(CHUNK_POSITIONS - 1);
     cfg.level_top     = m6_level_top(stage);
     return cfg;
   endfunction
@@ -377,7 +378,7 @@ module chn_lpm6_merge_seq
 
   always_comb begin
     cfg_route            = cfg_node(route_stage);
-    cfg_route.rule       = entry_rule;
+    cfg_route.op         = entry_rule;
     cfg_route.range_low  = range_low;
     cfg_route.range_high = range_high;
     cfg_route.route_len  = entry.len;
@@ -462,7 +463,7 @@ module chn_lpm6_merge_seq
 
   assign header_room = ramq_seq_count[header_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
   assign cover_room = ramq_seq_count[cover_ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
-  assign header_issue = (state_q == ST_HEADER_READ) && rams_ready && (push_count_q != M6_COUNT_W'(header_words)) &&
+  assign header_issue = (state_q == ST_HEADER_READ) && rams_ready && (push_count_q != POS_COUNT_W'(header_words)) &&
                         header_room;
   assign cover_issue  = (state_q == ST_HEADER_READ) && rams_ready && !node_group && !cover_sent_q && !header_issue &&
                         cover_room;
@@ -504,7 +505,7 @@ module chn_lpm6_merge_seq
   end
 
   assign seq_build_load_valid = (state_q == ST_SEGMENT) && ram_merge_rsp[leaf_ram].valid;
-  assign seq_build_load_addr  = M6_BUF_ADDR_W'(rsp_count_q);
+  assign seq_build_load_addr  = BUF_ADDR_W'(rsp_count_q);
   assign seq_build_load_data  = ram_merge_rsp[leaf_ram].rdata[M6_LEAF_WORD_W-1:0];
   assign seq_build_start      = state_q == ST_BUILD;
   assign seq_build_cfg        = cfg_q;
@@ -535,13 +536,13 @@ module chn_lpm6_merge_seq
     seq_store_free[0] = '{
         vrf: entry.vrf,
         pool: node_group ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(32'(node_stage_q)),
-        size_class: m6_segment_class(count_q),
+        size_class: segment_class(count_q),
         addr: base_q
     };
     seq_store_free[1] = '{
         vrf: entry.vrf,
         pool: l6_pool_chunk(32'(node_stage_q)),
-        size_class: node_dense_q ? CLASS_W'(M6_CLASS_DENSE) : CLASS_W'(M6_CLASS_SPARSE),
+        size_class: node_dense_q ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE),
         addr: node_addr_q
     };
     if (replace_group) begin
@@ -668,7 +669,7 @@ module chn_lpm6_merge_seq
           if (cover_issue) begin
             cover_sent_q <= 1'b1;
           end
-          if ((push_count_q == M6_COUNT_W'(header_words)) && (node_group || cover_sent_q)) begin
+          if ((push_count_q == POS_COUNT_W'(header_words)) && (node_group || cover_sent_q)) begin
             state_q <= ST_HEADER_WAIT;
           end
           if (read_rsp_header) begin
@@ -682,7 +683,7 @@ module chn_lpm6_merge_seq
             end
             cover_got_q <= 1'b1;
           end
-          if ((state_q == ST_HEADER_WAIT) && (rsp_count_q == M6_COUNT_W'(header_words)) &&
+          if ((state_q == ST_HEADER_WAIT) && (rsp_count_q == POS_COUNT_W'(header_words)) &&
               (node_group || cover_got_q)) begin
             state_q <= ST_DECODE;
           end
@@ -784,14 +785,14 @@ module chn_lpm6_merge_seq
           if (seq_build_load_valid) begin
             rsp_count_q <= rsp_count_q + 1'b1;
           end
-          if ((rsp_count_q + M6_COUNT_W'(seq_build_load_valid)) == old_words) begin
+          if ((rsp_count_q + POS_COUNT_W'(seq_build_load_valid)) == old_words) begin
             state_q <= ST_BUILD;
           end
         end
 
         ST_BUILD: begin
           if (node_empty_q) begin
-            heads_q <= M6_POSITIONS'(1);
+            heads_q <= CHUNK_POSITIONS'(1);
           end
           state_q <= ST_BUILD_WAIT;
         end

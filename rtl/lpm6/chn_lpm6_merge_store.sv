@@ -5,31 +5,32 @@
 module chn_lpm6_merge_store
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
     // Sequencer
-    input  logic                                                   seq_store_start,
-    input  logic                                                   seq_store_step,
-    input  m6_store_cmd_t                                          seq_store_cmd,
-    input  logic             [                1:0]                 seq_store_free_push,
-    input  l6_free_req_t     [                1:0]                 seq_store_free,
-    output logic                                                   store_seq_done,
-    output l6_leaf_t                                               store_seq_pointer,
-    output code_word_t                                             store_seq_group_word,
-    output m6_reloc_t                                              store_seq_reloc,
+    input  logic                                                    seq_store_start,
+    input  logic                                                    seq_store_step,
+    input  m6_store_cmd_t                                           seq_store_cmd,
+    input  logic             [                1:0]                  seq_store_free_push,
+    input  l6_free_req_t     [                1:0]                  seq_store_free,
+    output logic                                                    store_seq_done,
+    output l6_leaf_t                                                store_seq_pointer,
+    output code_word_t                                              store_seq_group_word,
+    output m6_reloc_t                                               store_seq_reloc,
     // verilator lint_off UNUSEDSIGNAL
-    input  m6_build_result_t                                       build_store_result,
+    input  m6_build_result_t                                        build_store_result,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic             [   M6_POSITIONS-1:0]                 build_store_heads_new,
-    input  logic             [M6_COUNT_GROUPS-1:0][M6_COUNT_W-1:0] build_store_count_before,
-    input  logic             [   SPARSE_HEADS-1:0][    HEAD_W-1:0] build_store_sparse_head,
-    output logic                                                   store_build_read_valid,
-    output logic             [  M6_BUF_ADDR_W-1:0]                 store_build_read_addr,
-    input  logic                                                   build_store_read_valid,
-    input  logic             [ M6_LEAF_WORD_W-1:0]                 build_store_read_data,
+    input  logic             [CHUNK_POSITIONS-1:0]                  build_store_heads_new,
+    input  logic             [   COUNT_GROUPS-1:0][POS_COUNT_W-1:0] build_store_count_before,
+    input  logic             [   SPARSE_HEADS-1:0][     HEAD_W-1:0] build_store_sparse_head,
+    output logic                                                    store_build_read_valid,
+    output logic             [     BUF_ADDR_W-1:0]                  store_build_read_addr,
+    input  logic                                                    build_store_read_valid,
+    input  logic             [ M6_LEAF_WORD_W-1:0]                  build_store_read_data,
 
     // Request queues
     output logic       [            1:0]                       store_ramq_push_valid,
@@ -71,19 +72,19 @@ module chn_lpm6_merge_store
     ST_DONE
   } state_e;
 
-  state_e                            state_q;
-  m6_store_cmd_t                     cmd;
-  logic          [  POOL_ADDR_W-1:0] segment_new_q;
-  logic          [  POOL_ADDR_W-1:0] chunk_new_q;
-  logic                              segment_lent_q;
-  logic                              chunk_lent_q;
-  logic          [   M6_COUNT_W-1:0] issue_count_q;
-  logic          [   M6_COUNT_W-1:0] push_count_q;
-  logic          [              1:0] inflight_q;
-  logic          [              2:0] chunk_count_q;
-  l6_free_req_t  [M6_FREE_SLOTS-1:0] free_slot_q;
-  logic          [              3:0] free_count_q;
-  logic          [              3:0] free_drain_q;
+  state_e                          state_q;
+  m6_store_cmd_t                   cmd;
+  logic          [POOL_ADDR_W-1:0] segment_new_q;
+  logic          [POOL_ADDR_W-1:0] chunk_new_q;
+  logic                            segment_lent_q;
+  logic                            chunk_lent_q;
+  logic          [POS_COUNT_W-1:0] issue_count_q;
+  logic          [POS_COUNT_W-1:0] push_count_q;
+  logic          [            1:0] inflight_q;
+  logic          [            2:0] chunk_count_q;
+  l6_free_req_t  [ FREE_SLOTS-1:0] free_slot_q;
+  logic          [            3:0] free_count_q;
+  logic          [            3:0] free_drain_q;
 
   assign cmd = seq_store_cmd;
 
@@ -91,18 +92,18 @@ module chn_lpm6_merge_store
   // New node geometry and words
   // ===========================================================================
 
-  logic                              new_dense;
-  logic         [    M6_COUNT_W-1:0] new_words;
-  logic         [               2:0] new_chunk_words;
-  l6_ram_t                           leaf_ram;
-  l6_ram_t                           chunk_ram;
-  l6_ram_t                           cover_ram;
-  code_word_t                        group_word;
-  sparse_word_t                      sparse_word;
-  code_word_t   [M6_DENSE_WORDS-1:0] dense_word;
+  logic                           new_dense;
+  logic         [POS_COUNT_W-1:0] new_words;
+  logic         [            2:0] new_chunk_words;
+  l6_ram_t                        leaf_ram;
+  l6_ram_t                        chunk_ram;
+  l6_ram_t                        cover_ram;
+  code_word_t                     group_word;
+  sparse_word_t                   sparse_word;
+  code_word_t   [DENSE_WORDS-1:0] dense_word;
 
-  assign new_dense       = build_store_result.count > M6_COUNT_W'(SPARSE_HEADS);
-  assign new_words       = m6_segment_words(build_store_result.count);
+  assign new_dense       = build_store_result.count > POS_COUNT_W'(SPARSE_HEADS);
+  assign new_words       = segment_words(build_store_result.count);
   assign new_chunk_words = new_dense ? 3'd4 : 3'd1;
   // RAM numbers and write addresses are registered, off the queue push path
   l6_ram_t                   leaf_ram_q;
@@ -148,7 +149,7 @@ module chn_lpm6_merge_store
     store_seq_reloc.stage         = cmd.stage;
     store_seq_reloc.dense         = new_dense;
     store_seq_reloc.words         = new_words;
-    store_seq_reloc.segment_class = m6_segment_class(build_store_result.count);
+    store_seq_reloc.segment_class = segment_class(build_store_result.count);
     store_seq_reloc.segment_lent  = segment_lent_q;
     store_seq_reloc.segment_addr  = segment_new_q;
     store_seq_reloc.chunk_lent    = chunk_lent_q;
@@ -171,8 +172,8 @@ module chn_lpm6_merge_store
       32'(cmd.stage)
   );
   assign store_alloc_class = ((state_q == ST_ALLOC_CHUNK) || (state_q == ST_WAIT_CHUNK)) ?
-                             (new_dense ? CLASS_W'(M6_CLASS_DENSE) : CLASS_W'(M6_CLASS_SPARSE)) :
-                             m6_segment_class(
+                             (new_dense ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE)) :
+                             segment_class(
       build_store_result.count
   );
   assign alloc_done = alloc_merge_rsp_valid && ((state_q == ST_WAIT_SEGMENT) || (state_q == ST_WAIT_CHUNK) ||
@@ -184,7 +185,7 @@ module chn_lpm6_merge_store
   assign segment_push = build_store_read_valid;
 
   assign store_build_read_valid = segment_issue;
-  assign store_build_read_addr = M6_BUF_ADDR_W'(issue_count_q);
+  assign store_build_read_addr = BUF_ADDR_W'(issue_count_q);
 
   assign merge_alloc_free_valid = (state_q == ST_FREE) && (free_drain_q != free_count_q);
   assign merge_alloc_free = free_slot_q[free_drain_q[2:0]];
@@ -328,7 +329,7 @@ module chn_lpm6_merge_store
             segment_write_q <= segment_write_q + 1'b1;
           end
           inflight_q <= inflight_q + 2'(segment_issue) - 2'(segment_push);
-          if ((push_count_q + M6_COUNT_W'(segment_push)) == new_words) begin
+          if ((push_count_q + POS_COUNT_W'(segment_push)) == new_words) begin
             state_q <= (cmd.kind == M6_STORE_GROUP) ? ST_DONE : ST_WRITE_CHUNK;
           end
         end
