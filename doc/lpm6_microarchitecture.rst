@@ -643,8 +643,12 @@ registered join stage.
      - intake, long-entry context and rounds, page holds and credits, route
        counts, tokens in flight, the 45 request queues
    * - ``chn_lpm6_merge_seq``
-     - walk, path compare, case decision, build jobs, commit words, collapse
-       check, step end
+     - walk, node decode, case decision and build jobs
+   * - ``chn_lpm6_merge_node``
+     - RAM numbers of the node's stage, its position, path compare and the
+       reads of the walk
+   * - ``chn_lpm6_merge_commit``
+     - commit words, collapse check, frees, reserve return record and step end
    * - ``chn_lpm6_merge_entry``
      - stage, position range, leaf rule and cover rule of the entry
    * - ``chn_merge_build``

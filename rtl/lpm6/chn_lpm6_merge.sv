@@ -91,6 +91,14 @@ module chn_lpm6_merge
   logic                                                         seq_intake_done;
   logic                                                         seq_intake_present;
 
+  m6_walk_t                                                     seq_commit_walk;
+  logic                                                         commit_seq_collapse;
+  logic                                                         commit_seq_child_keep;
+  logic                                                         commit_seq_child_done;
+  logic                                                         commit_seq_child_read_valid;
+  m6_access_t                                                   commit_seq_child_read;
+  logic                                                         commit_seq_reloc_pending;
+
   logic                                                         seq_build_load_valid;
   logic             [     BUF_ADDR_W-1:0]                       seq_build_load_addr;
   logic             [ M6_LEAF_WORD_W-1:0]                       seq_build_load_data;
@@ -379,47 +387,73 @@ module chn_lpm6_merge
   assign token_commit_ok = early_flight_q == '0;
 
   // ===========================================================================
-  // Sequencer, builder, store and cover rewrite
+  // Sequencer, commits, builder, store and cover rewrite
   // ===========================================================================
 
   chn_lpm6_merge_seq u_seq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .intake_seq_start    (intake_seq_start),
-      .intake_seq_entry    (entry_q),
-      .intake_seq_group    (group_q),
-      .seq_intake_done     (seq_intake_done),
-      .seq_intake_present  (seq_intake_present),
-      .seq_ramq_push_valid (seq_ramq_push_valid),
-      .seq_ramq_push       (seq_ramq_push),
-      .ramq_seq_count      (ramq_count),
-      .ram_merge_rsp       (ram_merge_rsp),
-      .ramq_seq_idle       (ramq_idle),
-      .seq_build_load_valid(seq_build_load_valid),
-      .seq_build_load_addr (seq_build_load_addr),
-      .seq_build_load_data (seq_build_load_data),
-      .seq_build_start     (seq_build_start),
-      .seq_build_cfg       (seq_build_cfg),
-      .seq_build_heads_old (seq_build_heads_old),
-      .build_seq_done      (build_seq_done),
-      .build_seq_result    (build_result),
-      .seq_store_start     (seq_store_start),
-      .seq_store_step      (seq_store_step),
-      .seq_store_cmd       (seq_store_cmd),
-      .seq_store_free_push (seq_store_free_push),
-      .seq_store_free      (seq_store_free),
-      .store_seq_done      (store_seq_done),
-      .store_seq_pointer   (store_seq_pointer),
-      .store_seq_group_word(store_seq_group_word),
-      .store_seq_reloc     (store_seq_reloc),
-      .seq_reloc_start     (seq_reloc_start),
-      .seq_reloc_rec       (seq_reloc_rec),
-      .reloc_seq_done      (reloc_seq_done),
-      .seq_cover_start     (seq_cover_start),
-      .seq_cover_delete    (seq_cover_delete),
-      .seq_cover_route     (seq_cover_route),
-      .cover_seq_busy      (cover_seq_busy),
-      .cover_seq_present   (cover_seq_present)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .intake_seq_start           (intake_seq_start),
+      .intake_seq_entry           (entry_q),
+      .intake_seq_group           (group_q),
+      .seq_intake_done            (seq_intake_done),
+      .seq_ramq_push_valid        (seq_ramq_push_valid),
+      .seq_ramq_push              (seq_ramq_push),
+      .ramq_seq_count             (ramq_count),
+      .ram_merge_rsp              (ram_merge_rsp),
+      .ramq_seq_idle              (ramq_idle),
+      .seq_build_load_valid       (seq_build_load_valid),
+      .seq_build_load_addr        (seq_build_load_addr),
+      .seq_build_load_data        (seq_build_load_data),
+      .seq_build_start            (seq_build_start),
+      .seq_build_cfg              (seq_build_cfg),
+      .seq_build_heads_old        (seq_build_heads_old),
+      .build_seq_done             (build_seq_done),
+      .build_seq_result           (build_result),
+      .seq_commit_walk            (seq_commit_walk),
+      .commit_seq_collapse        (commit_seq_collapse),
+      .commit_seq_child_keep      (commit_seq_child_keep),
+      .commit_seq_child_done      (commit_seq_child_done),
+      .commit_seq_child_read_valid(commit_seq_child_read_valid),
+      .commit_seq_child_read      (commit_seq_child_read),
+      .commit_seq_reloc_pending   (commit_seq_reloc_pending),
+      .store_seq_done             (store_seq_done),
+      .store_seq_pointer          (store_seq_pointer),
+      .reloc_seq_done             (reloc_seq_done),
+      .seq_cover_delete           (seq_cover_delete),
+      .seq_cover_route            (seq_cover_route),
+      .cover_seq_busy             (cover_seq_busy)
+  );
+
+  chn_lpm6_merge_commit u_commit (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .seq_commit_walk            (seq_commit_walk),
+      .seq_commit_entry           (entry_q),
+      .build_seq_result           (build_result),
+      .commit_seq_collapse        (commit_seq_collapse),
+      .commit_seq_child_keep      (commit_seq_child_keep),
+      .commit_seq_child_done      (commit_seq_child_done),
+      .commit_seq_child_read_valid(commit_seq_child_read_valid),
+      .commit_seq_child_read      (commit_seq_child_read),
+      .commit_seq_reloc_pending   (commit_seq_reloc_pending),
+      .ramq_commit_count          (ramq_count),
+      .ram_merge_rsp              (ram_merge_rsp),
+      .seq_store_start            (seq_store_start),
+      .seq_store_step             (seq_store_step),
+      .seq_store_cmd              (seq_store_cmd),
+      .seq_store_free_push        (seq_store_free_push),
+      .seq_store_free             (seq_store_free),
+      .store_seq_done             (store_seq_done),
+      .store_seq_pointer          (store_seq_pointer),
+      .store_seq_group_word       (store_seq_group_word),
+      .store_seq_reloc            (store_seq_reloc),
+      .seq_reloc_start            (seq_reloc_start),
+      .seq_reloc_rec              (seq_reloc_rec),
+      .reloc_seq_done             (reloc_seq_done),
+      .seq_cover_start            (seq_cover_start),
+      .cover_seq_present          (cover_seq_present),
+      .seq_intake_present         (seq_intake_present)
   );
 
   chn_merge_build #(

@@ -12,11 +12,11 @@ module chn_lpm6_merge_entry
     input  l6_delta_route_t                  entry,
     // verilator lint_on UNUSEDSIGNAL
     output logic            [L6_STAGE_W-1:0] entry_stage,
-    output build_op_e                        entry_rule,
-    output l6_leaf_t                         entry_leaf,
     output l6_route_t                        entry_cover_route,
     output logic            [    HEAD_W-1:0] entry_range_low,
-    output logic            [    HEAD_W-1:0] entry_range_high
+    output logic            [    HEAD_W-1:0] entry_range_high,
+    output m6_build_cfg_t                    entry_cfg_route,
+    output m6_build_cfg_t                    entry_cfg_new
 );
 
   logic      [L6_LEN_W-1:0] free_bits;
@@ -47,8 +47,18 @@ module chn_lpm6_merge_entry
     added.nh    = entry.nh;
   end
 
-  assign entry_rule = entry.del ? BUILD_DELETE : BUILD_ADD;
   assign entry_cover_route = entry.del ? (fallback_here ? entry.fallback : '0) : added;
-  assign entry_leaf = m6_route_leaf(entry_cover_route);
+
+  // Build settings of the route's node, and of a new node
+  always_comb begin
+    entry_cfg_route            = m6_cfg_node(entry_stage);
+    entry_cfg_route.op         = entry.del ? BUILD_DELETE : BUILD_ADD;
+    entry_cfg_route.range_low  = entry_range_low;
+    entry_cfg_route.range_high = entry_range_high;
+    entry_cfg_route.route_len  = entry.len;
+    entry_cfg_route.new_leaf   = m6_route_leaf(entry_cover_route);
+    entry_cfg_new              = entry_cfg_route;
+    entry_cfg_new.empty_node   = 1'b1;
+  end
 
 endmodule

@@ -66,6 +66,75 @@ package chn_lpm6_merge_pkg;
     l6_leaf_word_t          leaf_word;
   } m6_path_node_t;
 
+  // Sequencer states, shared by the walk and the commit side
+  typedef enum logic [4:0] {
+    SEQ_IDLE,
+    SEQ_DEF_READ,
+    SEQ_DEF_WAIT,
+    SEQ_GROUP,
+    SEQ_HEADER_READ,
+    SEQ_HEADER_WAIT,
+    SEQ_DECODE,
+    SEQ_LEAF_ADDR,
+    SEQ_LEAF_READ,
+    SEQ_LEAF_WAIT,
+    SEQ_STEP,
+    SEQ_SEGMENT,
+    SEQ_BUILD,
+    SEQ_BUILD_WAIT,
+    SEQ_DECIDE,
+    SEQ_STORE,
+    SEQ_STORE_WAIT,
+    SEQ_CHILD_READ,
+    SEQ_CHILD_WAIT,
+    SEQ_COMMIT,
+    SEQ_COMMIT_WAIT,
+    SEQ_COVERS,
+    SEQ_COVERS_WAIT,
+    SEQ_FINISH,
+    SEQ_RELOC,
+    SEQ_RELOC_WAIT
+  } m6_seq_state_e;
+
+  // Work of the node being built
+  typedef enum logic [1:0] {
+    JOB_ROUTE,
+    JOB_NEW,
+    JOB_BRANCH,
+    JOB_PARENT
+  } m6_job_e;
+
+  // Case found by the walk
+  typedef enum logic [1:0] {
+    CASE_REBUILD,
+    CASE_NEW,
+    CASE_ABOVE,
+    CASE_BRANCH
+  } m6_case_e;
+
+  // Walk state and the node being built, as the commit side sees them
+  typedef struct packed {
+    m6_seq_state_e state;
+    m6_job_e job;
+    m6_case_e case_found;
+    logic parent_index;
+    logic [L6_STAGE_W-1:0] route_stage;
+    l6_route_t cover_route;
+    logic [HEAD_W-1:0] range_low;
+    logic [HEAD_W-1:0] range_high;
+    m6_path_node_t [M6_PATH_DEPTH-1:0] path;
+    logic node_group;
+    logic [L6_STAGE_W-1:0] node_stage;
+    logic [POOL_ADDR_W-1:0] node_addr;
+    logic node_dense;
+    logic node_empty;
+    l6_cover_word_t node_cover;
+    l6_cover_word_t new_cover;
+    logic [POS_COUNT_W-1:0] count;
+    logic [POOL_ADDR_W-1:0] base;
+    logic [POOL_ADDR_W-1:0] group_addr;
+  } m6_walk_t;
+
   // Write of a node or a commit, handed to the store
   typedef enum logic [1:0] {
     M6_STORE_GROUP  = 2'd0,
@@ -167,9 +236,25 @@ package chn_lpm6_merge_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Byte of an existing child at the stage of a new node above it
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [HEAD_W-1:0] m6_path_byte(input l6_cover_word_t word, input logic [L6_STAGE_W-1:0] stage);
+    return m6_position({word.path, 8'h00}, stage);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Longest length a stage holds
   function automatic logic [L6_LEN_W-1:0] m6_level_top(input logic [L6_STAGE_W-1:0] stage);
     return (stage <= L6_STAGE_W'(1)) ? L6_LEN_W'(16) : L6_LEN_W'({stage, 3'b000} + 8'd8);
+  endfunction
+
+  // Build settings of a whole node of the stage
+  function automatic m6_build_cfg_t m6_cfg_node(input logic [L6_STAGE_W-1:0] stage);
+    m6_build_cfg_t cfg;
+    cfg               = '0;
+    cfg.last_position = (stage == L6_STAGE_W'(1)) ? HEAD_W'(GROUP_POSITIONS - 1) : HEAD_W'(CHUNK_POSITIONS - 1);
+    cfg.level_top     = m6_level_top(stage);
+    return cfg;
   endfunction
 
 endpackage

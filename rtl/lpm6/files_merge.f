@@ -7,5 +7,7 @@ rtl/lpm6/chn_lpm6_merge_entry.sv
 rtl/lpm6/chn_lpm6_merge_cover.sv
 rtl/lpm6/chn_lpm6_merge_store.sv
 rtl/lpm6/chn_lpm6_merge_reloc.sv
+rtl/lpm6/chn_lpm6_merge_node.sv
+rtl/lpm6/chn_lpm6_merge_commit.sv
 rtl/lpm6/chn_lpm6_merge_seq.sv
 rtl/lpm6/chn_lpm6_merge.sv

@@ -146,25 +146,26 @@ module chn_merge_build
   // Rule, stage c
   // ===========================================================================
 
-  word_t        old_word_c;
-  LEAF_T        old_leaf_c;
-  LEAF_T        rule_leaf_c;
-  LEAF_T        new_leaf_c;
-  logic         in_range_c;
-  logic         rule_c;
-  logic         old_pointer_c;
-  logic         old_len_match_c;
-  logic         last_c;
-  logic         block_start_c;
-  logic  [15:0] block_mask_c;
+  word_t                   old_word_c;
+  LEAF_T                   old_leaf_c;
+  LEAF_T                   rule_leaf_c;
+  LEAF_T                   new_leaf_c;
+  logic                    in_range_c;
+  logic                    rule_c;
+  logic                    old_pointer_c;
+  logic                    old_len_match_c;
+  logic  [ROUTE_LEN_W-1:0] old_len_c;
+  logic                    last_c;
+  logic                    block_start_c;
+  logic  [           15:0] block_mask_c;
 
   assign old_word_c = word_t'(old_rdata);
   assign old_leaf_c = seq_build_cfg.empty_node ? '0 : old_word_c[stream_lane_c];
   assign in_range_c = (stream_position_c >= seq_build_cfg.range_low) && (stream_position_c <= seq_build_cfg.range_high);
   assign rule_c = (seq_build_cfg.op == BUILD_ADD) || (seq_build_cfg.op == BUILD_DELETE);
   assign old_pointer_c = old_leaf_c.kind[1];
-  assign old_len_match_c = (old_leaf_c.kind == LEAF_ROUTE) &&
-                           (old_leaf_c.data[NH_W+:ROUTE_LEN_W] == seq_build_cfg.route_len);
+  assign old_len_c = old_leaf_c.data[NH_W+:ROUTE_LEN_W];
+  assign old_len_match_c = (old_leaf_c.kind == LEAF_ROUTE) && (old_len_c == seq_build_cfg.route_len);
   assign last_c = stream_position_c == seq_build_cfg.last_position;
 
   always_comb begin
@@ -172,8 +173,8 @@ module chn_merge_build
     if (in_range_c) begin
       case (seq_build_cfg.op)
         BUILD_ADD: begin
-          if ((old_leaf_c.kind == LEAF_EMPTY) || ((old_leaf_c.kind == LEAF_ROUTE) &&
-                                                  (old_leaf_c.data[NH_W+:ROUTE_LEN_W] <= seq_build_cfg.route_len))) begin
+          if ((old_leaf_c.kind == LEAF_EMPTY) ||
+              ((old_leaf_c.kind == LEAF_ROUTE) && (old_len_c <= seq_build_cfg.route_len))) begin
             rule_leaf_c = seq_build_cfg.new_leaf;
           end
         end

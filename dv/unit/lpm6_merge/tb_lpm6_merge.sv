@@ -743,7 +743,7 @@ module tb;
   int unsigned seen_move_chunk = 0;
 
   always @(posedge clk) begin
-    if (dut.u_seq.state_q.name() == "ST_DECIDE") begin
+    if (dut.u_seq.state_q.name() == "SEQ_DECIDE") begin
       case (dut.u_seq.job_q.name())
         "JOB_ROUTE": begin
           seen_rebuild++;
@@ -761,9 +761,9 @@ module tb;
         seen_dense++;
       end
     end
-    if ((dut.u_seq.state_q.name() == "ST_CHILD_WAIT") && dut.u_seq.collapse_check_q &&
-        dut.ram_merge_rsp[dut.u_seq.child_cover_ram].valid) begin
-      if (dut.u_seq.child_cover_after.valid) seen_kept++;
+    if ((dut.u_seq.state_q.name() == "SEQ_CHILD_WAIT") && dut.u_commit.collapse_check_q &&
+        dut.ram_merge_rsp[dut.u_commit.child_cover_ram].valid) begin
+      if (dut.u_commit.child_cover_after.valid) seen_kept++;
       else seen_collapse++;
     end
     if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
