@@ -56,7 +56,7 @@ module chn_lpm6_merge_entry
     entry_cfg_route.range_low  = entry_range_low;
     entry_cfg_route.range_high = entry_range_high;
     entry_cfg_route.route_len  = entry.len;
-    entry_cfg_route.new_leaf   = m6_route_leaf(entry_cover_route);
+    entry_cfg_route.new_leaf   = m6_codec::to_leaf(entry_cover_route);
     entry_cfg_new              = entry_cfg_route;
     entry_cfg_new.empty_node   = 1'b1;
   end

@@ -183,20 +183,11 @@ package chn_lpm6_merge_pkg;
   // Helpers
   // ===========================================================================
 
-  function automatic l6_leaf_t m6_route_leaf(input l6_route_t route);
-    l6_leaf_t leaf;
-    leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
-    leaf.data = route.valid ? {route.len, route.nh} : '0;
-    return leaf;
-  endfunction
-
-  function automatic l6_route_t m6_leaf_route(input l6_leaf_t leaf);
-    l6_route_t route;
-    route.valid = leaf.kind == LEAF_ROUTE;
-    route.len   = route.valid ? leaf.data[NH_W+:L6_LEN_W] : '0;
-    route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
-    return route;
-  endfunction
+  typedef route_codec#(
+      .LEAF_T     (l6_leaf_t),
+      .ROUTE_T    (l6_route_t),
+      .ROUTE_LEN_W(L6_LEN_W)
+  ) m6_codec;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic l6_pointer_t m6_leaf_pointer(input l6_leaf_t leaf);

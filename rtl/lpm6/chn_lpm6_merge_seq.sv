@@ -489,7 +489,7 @@ module chn_lpm6_merge_seq
             job_q                   <= JOB_NEW;
             cfg_q                   <= cfg_new;
             new_cover_q.path        <= m6_path(entry.prefix, route_stage);
-            new_cover_q.cover_route <= m6_leaf_route(step_leaf);
+            new_cover_q.cover_route <= m6_codec::to_route(step_leaf);
             node_stage_q            <= route_stage;
             node_empty_q            <= 1'b1;
             state_q                 <= SEQ_BUILD;
@@ -540,7 +540,7 @@ module chn_lpm6_merge_seq
             cfg_q                 <= m6_cfg_node(path_q[1].stage);
             cfg_q.set_valid       <= 2'b01;
             cfg_q.set_position[0] <= m6_position(entry.prefix, path_q[1].stage);
-            cfg_q.set_leaf[0]     <= m6_route_leaf(node_cover_q.cover_route);
+            cfg_q.set_leaf[0]     <= m6_codec::to_leaf(node_cover_q.cover_route);
             node_stage_q          <= path_q[1].stage;
             node_addr_q           <= path_q[1].addr;
             node_dense_q          <= path_q[1].dense;

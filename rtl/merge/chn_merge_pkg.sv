@@ -83,20 +83,38 @@ package chn_merge_pkg;
   // Helpers
   // ===========================================================================
 
+  // Route leaf of either engine, whose leaf data is {len, nh}. A class is the
+  // only way to hand types to a package function, and it is named for its job.
+  // verilator lint_off DECLFILENAME
+  virtual class route_codec #(
+      parameter type         LEAF_T      = leaf_t,
+      parameter type         ROUTE_T     = route_t,
+      parameter int unsigned ROUTE_LEN_W = LEN_W
+  );
+    static function automatic LEAF_T to_leaf(input ROUTE_T route);
+      LEAF_T leaf;
+      leaf      = '0;
+      leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
+      leaf.data = route.valid ? $bits(leaf.data)'({route.len, route.nh}) : '0;
+      return leaf;
+    endfunction
+
+    static function automatic ROUTE_T to_route(input LEAF_T leaf);
+      ROUTE_T route;
+      route.valid = leaf.kind == LEAF_ROUTE;
+      route.len   = route.valid ? leaf.data[NH_W+:ROUTE_LEN_W] : '0;
+      route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
+      return route;
+    endfunction
+  endclass
+  // verilator lint_on DECLFILENAME
+
   function automatic leaf_t route_leaf(input route_t route);
-    leaf_t leaf;
-    leaf      = '0;
-    leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
-    leaf.data = route.valid ? PTR_W'({route.len, route.nh}) : '0;
-    return leaf;
+    return route_codec#()::to_leaf(route);
   endfunction
 
   function automatic route_t leaf_route(input leaf_t leaf);
-    route_t route;
-    route.valid = leaf.kind == LEAF_ROUTE;
-    route.len   = route.valid ? leaf.data[NH_W+:LEN_W] : '0;
-    route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
-    return route;
+    return route_codec#()::to_route(leaf);
   endfunction
 
   // Size class of a segment holding count leaves
