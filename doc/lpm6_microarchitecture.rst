@@ -627,9 +627,10 @@ copy-on-write. It walks from the level-1 group along the prefix to the stage of
 the route, builds at most three nodes, commits them with one merge token, and
 then rewrites the covers of the nodes directly below the route. Every access
 goes through a 2-deep request queue per trie RAM, and the engine asks for merge
-slots while any queue holds a request. The modules are listed below. They sit in
+slots while any queue holds a request. The modules are listed below. The IPv6 ones sit in
 ``rtl/lpm6`` and are named in ``rtl/lpm6/files_merge.f``, which also takes the
-IPv4 engine's ``chn_merge_decode``, ``chn_merge_format`` and ``chn_merge_build``.
+IPv4 engine's ``chn_merge_decode``, ``chn_merge_format``, ``chn_merge_build`` and
+``chn_merge_ramq``.
 The builder is instanced with the IPv6 leaf, configuration and result types and
 ``COMPRESSED`` set, which adds the two set positions, the pointer results and a
 registered join stage.
@@ -641,7 +642,9 @@ registered join stage.
      - Contains
    * - ``chn_lpm6_merge``
      - intake, long-entry context and rounds, page holds and credits, route
-       counts, tokens in flight, the 45 request queues
+       counts, tokens in flight, the pushes into the 45 request queues
+   * - ``chn_merge_ramq``
+     - the 45 request queues, one a RAM
    * - ``chn_lpm6_merge_seq``
      - walk, node decode, case decision and build jobs
    * - ``chn_lpm6_merge_node``
@@ -662,7 +665,8 @@ registered join stage.
    * - ``chn_lpm6_merge_reloc``
      - copy-back of the blocks placed in a reserve page
    * - ``chn_lpm6_merge_pkg``
-     - build configuration and result, path records, store command, helpers
+     - build configuration and result, path records, sequencer states and the
+       walk record, store command, helpers
 
 4.2 Table Format
 ----------------

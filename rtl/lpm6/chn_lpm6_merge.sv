@@ -83,6 +83,12 @@ module chn_lpm6_merge
   logic             [    L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_count;
   logic             [    L6_NUM_RAMS-1:0]                       ramq_empty;
   logic                                                         ramq_idle;
+  logic             [    L6_NUM_RAMS-1:0]                       ramq_push_valid;
+  logic             [    L6_NUM_RAMS-1:0][           REQ_W-1:0] ramq_push_data;
+  // Every source pushes only where the queue count shows room
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [    L6_NUM_RAMS-1:0]                       ramq_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                         token_quiet;
   logic                                                         token_commit_ok;
 
@@ -572,64 +578,54 @@ module chn_lpm6_merge
   // Per-RAM request queues
   // ===========================================================================
 
+  // The sources take turns, so no two of them target one RAM in a cycle
   for (genvar r = 0; r < L6_NUM_RAMS; r++) begin : g_ramq
-    logic                   push_valid;
     // The RAM number only selects the queue
     // verilator lint_off UNUSEDSIGNAL
-    m6_access_t             push;
-    // verilator lint_on UNUSEDSIGNAL
-    logic                   head_valid;
-    logic       [REQ_W-1:0] head_data;
-    logic       [REQ_W-1:0] push_data;
-    // Watched by the checker only
-    // verilator lint_off UNUSEDSIGNAL
-    logic                   push_ready;
+    m6_access_t push;
     // verilator lint_on UNUSEDSIGNAL
 
-    // The sources take turns, so no two of them target one RAM in a cycle
     always_comb begin
-      push_valid = 1'b0;
-      push       = '0;
+      ramq_push_valid[r] = 1'b0;
+      push               = '0;
       if (seq_ramq_push_valid && (seq_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = seq_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = seq_ramq_push;
       end
       if (cover_ramq_push_valid && (cover_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = cover_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = cover_ramq_push;
       end
       if (reloc_ramq_push_valid && (reloc_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = reloc_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = reloc_ramq_push;
       end
       for (int unsigned port = 0; port < 2; port++) begin
         if (store_ramq_push_valid[port] && (store_ramq_push[port].ram == l6_ram_t'(r))) begin
-          push_valid = 1'b1;
-          push       = store_ramq_push[port];
+          ramq_push_valid[r] = 1'b1;
+          push               = store_ramq_push[port];
         end
       end
     end
 
-    assign push_data = {push.write, push.addr, push.data};
-
-    chn_fifo #(
-        .WIDTH(REQ_W),
-        .DEPTH(M6_QUEUE_DEPTH)
-    ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(push_valid),
-        .push_ready(push_ready),
-        .push_data (push_data),
-        .pop_valid (head_valid),
-        .pop_ready (ram_merge_pop[r]),
-        .pop_data  (head_data),
-        .count     (ramq_count[r])
-    );
-
-    assign ramq_empty[r]    = !head_valid;
-    assign merge_ram_req[r] = {head_valid, head_data};
+    assign ramq_push_data[r] = {push.write, push.addr, push.data};
   end
+
+  chn_merge_ramq #(
+      .REQ_T(l6_ram_req_t),
+      .RAMS (L6_NUM_RAMS),
+      .DEPTH(M6_QUEUE_DEPTH)
+  ) u_ramq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ramq_push_valid(ramq_push_valid),
+      .ramq_push_ready(ramq_push_ready),
+      .ramq_push_data (ramq_push_data),
+      .merge_ram_req  (merge_ram_req),
+      .ram_merge_pop  (ram_merge_pop),
+      .ramq_count     (ramq_count),
+      .ramq_empty     (ramq_empty)
+  );
 
   assign ramq_idle     = &ramq_empty;
   assign merge_fe_want = !ramq_idle;

@@ -2,6 +2,7 @@ rtl/merge/chn_merge_pkg.sv
 rtl/merge/chn_merge_decode.sv
 rtl/merge/chn_merge_format.sv
 rtl/merge/chn_merge_build.sv
+rtl/merge/chn_merge_ramq.sv
 rtl/lpm6/chn_lpm6_merge_pkg.sv
 rtl/lpm6/chn_lpm6_merge_entry.sv
 rtl/lpm6/chn_lpm6_merge_cover.sv

@@ -84,6 +84,7 @@ module chn_merge
   // verilator lint_on UNUSEDSIGNAL
   logic                                                   seq_commit_push;
   ram_req_t      [       NUM_RAMS-1:0]                    ramq_push_req;
+  logic          [       NUM_RAMS-1:0][        REQ_W-1:0] ramq_push_data;
   logic          [       NUM_RAMS-1:0][QUEUE_COUNT_W-1:0] ramq_count;
   logic          [       NUM_RAMS-1:0]                    ramq_empty;
   logic                                                   ramq_barrier;
@@ -309,34 +310,27 @@ module chn_merge
   // Per-RAM request queues
   // ===========================================================================
 
+  // Cover updates and sequencer pushes never target one RAM together
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ramq
-    logic             head_valid;
-    logic [REQ_W-1:0] head_data;
-    logic             cover_select;
+    logic cover_select;
 
-    // Cover updates and sequencer pushes never target one RAM together
     assign cover_select       = cover_ramq_push_valid && (seq_cover_ram == ram_e'(r));
     assign ramq_push_valid[r] = step_ramq_push_valid[r] || cover_select;
     assign ramq_push_req[r]   = cover_select ? cover_ramq_push_req : step_ramq_push_req[r];
-
-    chn_fifo #(
-        .WIDTH(REQ_W),
-        .DEPTH(QUEUE_DEPTH)
-    ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(ramq_push_valid[r]),
-        .push_ready(ramq_push_ready[r]),
-        .push_data (ramq_push_req[r][REQ_W-1:0]),
-        .pop_valid (head_valid),
-        .pop_ready (ram_merge_pop[r]),
-        .pop_data  (head_data),
-        .count     (ramq_count[r])
-    );
-
-    assign ramq_empty[r]    = !head_valid;
-    assign merge_ram_req[r] = {head_valid, head_data};
+    assign ramq_push_data[r]  = ramq_push_req[r][REQ_W-1:0];
   end
+
+  chn_merge_ramq u_ramq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ramq_push_valid(ramq_push_valid),
+      .ramq_push_ready(ramq_push_ready),
+      .ramq_push_data (ramq_push_data),
+      .merge_ram_req  (merge_ram_req),
+      .ram_merge_pop  (ram_merge_pop),
+      .ramq_count     (ramq_count),
+      .ramq_empty     (ramq_empty)
+  );
 
   assign merge_fe_want = !(&ramq_empty);
 
