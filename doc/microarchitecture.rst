@@ -225,8 +225,10 @@ any queue holds a request. Its modules are listed below.
    * - Module
      - Function
    * - ``chn_merge``
-     - request queues, slot request, commit barrier, cover queue sharing,
-       copy-back path selection
+     - request queue pushes, slot request, commit barrier, cover queue
+       sharing, copy-back path selection
+   * - ``chn_merge_ramq``
+     - one request queue per trie RAM, shared with the IPv6 engine
    * - ``chn_merge_step``
      - running entry, long-entry context, take, resume, suspend and retire,
        hold accounting, allocation requests, relocation records
@@ -242,7 +244,8 @@ any queue holds a request. Its modules are listed below.
    * - ``chn_merge_decode``
      - interval heads, leaf count and segment base from header words
    * - ``chn_merge_build``
-     - position stream, add and delete rule, join rule, leaf packing
+     - position stream, add and delete rule, join rule, leaf packing, shared
+       with the IPv6 engine through its type and width parameters
    * - ``chn_merge_format``
      - group, sparse and dense words from the new heads
    * - ``chn_merge_cover``
