@@ -11,12 +11,10 @@ module chn_lpm6_merge_commit
     input logic clk,
     input logic rst_n,
 
-    // Walk state and the node being built
+    // Walk state, the entry and the built node
     // verilator lint_off UNUSEDSIGNAL
     input m6_walk_t         seq_commit_walk,
     input l6_delta_route_t  seq_commit_entry,
-    // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
     input m6_build_result_t build_seq_result,
     // verilator lint_on UNUSEDSIGNAL
 
