@@ -6,27 +6,17 @@ package chn_lpm6_merge_pkg;
 
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned M6_POSITIONS = 256;
-  localparam int unsigned M6_GROUP_POSITIONS = 64;
-  localparam int unsigned M6_BUF_WORDS = M6_POSITIONS / L6_LEAVES_PER_WORD;
-  localparam int unsigned M6_BUF_ADDR_W = $clog2(M6_BUF_WORDS);
-  localparam int unsigned M6_COUNT_W = $clog2(M6_POSITIONS + 1);
-  localparam int unsigned M6_COUNT_GROUPS = M6_POSITIONS / CODEWORD_W;
-  localparam int unsigned M6_DENSE_WORDS = 4;
   localparam int unsigned M6_QUEUE_DEPTH = 2;
   localparam int unsigned M6_QUEUE_COUNT_W = $clog2(M6_QUEUE_DEPTH + 1);
   localparam int unsigned M6_COVER_DEPTH = 256;
-  localparam int unsigned M6_FREE_SLOTS = 8;
   localparam int unsigned M6_LEAF_WORD_W = L6_LEAF_W * L6_LEAVES_PER_WORD;  // 96
   localparam int unsigned M6_PATH_DEPTH = 3;
-
-  localparam int unsigned M6_CLASS_SPARSE = 0;
-  localparam int unsigned M6_CLASS_DENSE = 2;
 
   // Cycles after a token grant until it has passed the default route RAM
   localparam int unsigned M6_TOKEN_FLIGHT = L6_LATENCY + 4;
@@ -36,14 +26,8 @@ package chn_lpm6_merge_pkg;
   // Builder
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    M6_RULE_NONE   = 2'd0,
-    M6_RULE_ADD    = 2'd1,
-    M6_RULE_DELETE = 2'd2
-  } m6_rule_e;
-
   typedef struct packed {
-    m6_rule_e               rule;
+    build_op_e              op;
     logic                   empty_node;
     logic [HEAD_W-1:0]      last_position;
     logic [HEAD_W-1:0]      range_low;
@@ -57,14 +41,14 @@ package chn_lpm6_merge_pkg;
   } m6_build_cfg_t;
 
   typedef struct packed {
-    logic                  changed;
-    logic                  occupied;
-    logic                  routes;
-    logic [1:0]            pointers;
-    logic                  present;
-    logic                  pointer_in_range;
-    logic [M6_COUNT_W-1:0] count;
-    l6_leaf_t              pointer_leaf;
+    logic                   changed;
+    logic                   occupied;
+    logic                   routes;
+    logic [1:0]             pointers;
+    logic                   present;
+    logic                   pointer_in_range;
+    logic [POS_COUNT_W-1:0] count;
+    l6_leaf_t               pointer_leaf;
   } m6_build_result_t;
 
   // ===========================================================================
@@ -81,6 +65,75 @@ package chn_lpm6_merge_pkg;
     logic [1:0]             leaf_lane;
     l6_leaf_word_t          leaf_word;
   } m6_path_node_t;
+
+  // Sequencer states, shared by the walk and the commit side
+  typedef enum logic [4:0] {
+    SEQ_IDLE,
+    SEQ_DEF_READ,
+    SEQ_DEF_WAIT,
+    SEQ_GROUP,
+    SEQ_HEADER_READ,
+    SEQ_HEADER_WAIT,
+    SEQ_DECODE,
+    SEQ_LEAF_ADDR,
+    SEQ_LEAF_READ,
+    SEQ_LEAF_WAIT,
+    SEQ_STEP,
+    SEQ_SEGMENT,
+    SEQ_BUILD,
+    SEQ_BUILD_WAIT,
+    SEQ_DECIDE,
+    SEQ_STORE,
+    SEQ_STORE_WAIT,
+    SEQ_CHILD_READ,
+    SEQ_CHILD_WAIT,
+    SEQ_COMMIT,
+    SEQ_COMMIT_WAIT,
+    SEQ_COVERS,
+    SEQ_COVERS_WAIT,
+    SEQ_FINISH,
+    SEQ_RELOC,
+    SEQ_RELOC_WAIT
+  } m6_seq_state_e;
+
+  // Work of the node being built
+  typedef enum logic [1:0] {
+    JOB_ROUTE,
+    JOB_NEW,
+    JOB_BRANCH,
+    JOB_PARENT
+  } m6_job_e;
+
+  // Case found by the walk
+  typedef enum logic [1:0] {
+    CASE_REBUILD,
+    CASE_NEW,
+    CASE_ABOVE,
+    CASE_BRANCH
+  } m6_case_e;
+
+  // Walk state and the node being built, as the commit side sees them
+  typedef struct packed {
+    m6_seq_state_e state;
+    m6_job_e job;
+    m6_case_e case_found;
+    logic parent_index;
+    logic [L6_STAGE_W-1:0] route_stage;
+    l6_route_t cover_route;
+    logic [HEAD_W-1:0] range_low;
+    logic [HEAD_W-1:0] range_high;
+    m6_path_node_t [M6_PATH_DEPTH-1:0] path;
+    logic node_group;
+    logic [L6_STAGE_W-1:0] node_stage;
+    logic [POOL_ADDR_W-1:0] node_addr;
+    logic node_dense;
+    logic node_empty;
+    l6_cover_word_t node_cover;
+    l6_cover_word_t new_cover;
+    logic [POS_COUNT_W-1:0] count;
+    logic [POOL_ADDR_W-1:0] base;
+    logic [POOL_ADDR_W-1:0] group_addr;
+  } m6_walk_t;
 
   // Write of a node or a commit, handed to the store
   typedef enum logic [1:0] {
@@ -115,7 +168,7 @@ package chn_lpm6_merge_pkg;
     logic                   group;
     logic [L6_STAGE_W-1:0]  stage;
     logic                   dense;
-    logic [M6_COUNT_W-1:0]  words;
+    logic [POS_COUNT_W-1:0] words;
     logic [CLASS_W-1:0]     segment_class;
     logic                   segment_lent;
     logic [POOL_ADDR_W-1:0] segment_addr;
@@ -130,20 +183,11 @@ package chn_lpm6_merge_pkg;
   // Helpers
   // ===========================================================================
 
-  function automatic l6_leaf_t m6_route_leaf(input l6_route_t route);
-    l6_leaf_t leaf;
-    leaf.kind = route.valid ? LEAF_ROUTE : LEAF_EMPTY;
-    leaf.data = route.valid ? {route.len, route.nh} : '0;
-    return leaf;
-  endfunction
-
-  function automatic l6_route_t m6_leaf_route(input l6_leaf_t leaf);
-    l6_route_t route;
-    route.valid = leaf.kind == LEAF_ROUTE;
-    route.len   = route.valid ? leaf.data[NH_W+:L6_LEN_W] : '0;
-    route.nh    = route.valid ? leaf.data[NH_W-1:0] : '0;
-    return route;
-  endfunction
+  typedef route_codec#(
+      .LEAF_T     (l6_leaf_t),
+      .ROUTE_T    (l6_route_t),
+      .ROUTE_LEN_W(L6_LEN_W)
+  ) m6_codec;
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic l6_pointer_t m6_leaf_pointer(input l6_leaf_t leaf);
@@ -183,27 +227,25 @@ package chn_lpm6_merge_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Byte of an existing child at the stage of a new node above it
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [HEAD_W-1:0] m6_path_byte(input l6_cover_word_t word, input logic [L6_STAGE_W-1:0] stage);
+    return m6_position({word.path, 8'h00}, stage);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Longest length a stage holds
   function automatic logic [L6_LEN_W-1:0] m6_level_top(input logic [L6_STAGE_W-1:0] stage);
     return (stage <= L6_STAGE_W'(1)) ? L6_LEN_W'(16) : L6_LEN_W'({stage, 3'b000} + 8'd8);
   endfunction
 
-  // Size class of a segment of count leaves
-  function automatic logic [CLASS_W-1:0] m6_segment_class(input logic [M6_COUNT_W-1:0] count);
-    logic [M6_COUNT_W-1:0] words_minus_one;
-    logic [   CLASS_W-1:0] size_class;
-    words_minus_one = ((count + M6_COUNT_W'(3)) >> 2) - M6_COUNT_W'(1);
-    size_class      = '0;
-    for (int unsigned bit_index = 0; bit_index < M6_COUNT_W; bit_index++) begin
-      if (words_minus_one[bit_index]) begin
-        size_class = CLASS_W'(bit_index + 1);
-      end
-    end
-    return size_class;
-  endfunction
-
-  function automatic logic [M6_COUNT_W-1:0] m6_segment_words(input logic [M6_COUNT_W-1:0] count);
-    return (count + M6_COUNT_W'(3)) >> 2;
+  // Build settings of a whole node of the stage
+  function automatic m6_build_cfg_t m6_cfg_node(input logic [L6_STAGE_W-1:0] stage);
+    m6_build_cfg_t cfg;
+    cfg               = '0;
+    cfg.last_position = (stage == L6_STAGE_W'(1)) ? HEAD_W'(GROUP_POSITIONS - 1) : HEAD_W'(CHUNK_POSITIONS - 1);
+    cfg.level_top     = m6_level_top(stage);
+    return cfg;
   endfunction
 
 endpackage
