@@ -808,7 +808,9 @@ no access completes then. ``apb_pslverr`` is set, and the access has no effect,
 for an unmapped address, a write to a read-only register, or a write of an
 illegal value, judged on the field after the byte strobes are applied. The
 illegal values are MERGE_SHARE below 2, a PORT_WEIGHT of 0, and a POOL_SELECT
-with a pool above 28 or an absent VRF. Reserved bits read 0. Registers can be
+with a pool above 28 or an absent VRF. A refused access has no wait states, and
+``apb_pslverr`` comes from a register that its setup phase loads, so no input
+reaches it in the same cycle. Reserved bits read 0. Registers can be
 accessed from the first cycle after the core leaves reset, before
 initialization has finished. Until STATUS[0] is set, POOL_FREE, POOL_OWNED and
 POOL_HELD read their reset values.

@@ -32,7 +32,7 @@ Specification.
    ``chn_lpm6_delta_buf``        256 entries, commit, fallback rewrite, match
    ``chn_lpm6_merge``            walk, build, commit and covers copy-on-write
    ``chn_lpm6_alloc``            29 paged buddy pools, holds, quota, reclaim
-   ``chn_lpm6_regs``             APB4 registers and counters
+   ``chn_lpm6_regs``             IPv6 register map around ``chn_regs_core``
    ============================  ==================================================
 
 The units that the IPv4 engine's types do not tie to 32-bit addresses are

@@ -9,6 +9,8 @@ rtl/fe/chn_fe_share.sv
 rtl/fe/chn_fe_arb.sv
 rtl/lookup/chn_popcount16.sv
 rtl/regs/chn_regs_counter.sv
+rtl/regs/chn_regs_access.sv
+rtl/regs/chn_regs_core.sv
 -f rtl/lpm6/files_lookup.f
 -f rtl/lpm6/files_update.f
 -f rtl/lpm6/files_merge.f

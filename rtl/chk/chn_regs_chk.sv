@@ -20,7 +20,7 @@ module chn_regs_chk
     input logic        apb_pslverr,
 
     input logic                 regs_nhport_req_valid,
-    // The lpm4 build only checks that no request is raised
+    // A build without the table only checks that no request is raised
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                 regs_nhport_req_write,
     input logic [         13:0] regs_nhport_req_addr,
@@ -105,7 +105,7 @@ module chn_regs_chk
   end else begin : g_no_nhport
     a_no_req :
     assert property (@(posedge clk) disable iff (!rst_n) !regs_nhport_req_valid)
-    else $error("table request in the lpm4 build");
+    else $error("table request in a build without the table");
   end
 
   // ===========================================================================

@@ -680,10 +680,10 @@ module tb_regs_harness
     reg_read(16'h0554, "occupancy");
 
     // Counters wrap at 32 bits
-    force u_dut.u_merges.count = 32'hFFFF_FFFE;
+    force u_dut.u_core.u_merges.count = 32'hFFFF_FFFE;
     @(posedge clk);
     #1;
-    release u_dut.u_merges.count;
+    release u_dut.u_core.u_merges.count;
     merge_regs_done = 1'b1;
     repeat (3) @(posedge clk);
     #1;
