@@ -23,7 +23,7 @@ Specification.
    ============================  ==================================================
    Unit                          Function
    ============================  ==================================================
-   ``chn_lpm6_fe``               four port queues, DWRR, credits, merge slots
+   ``chn_fe``                    four port queues, DWRR, credits, merge slots
    ``chn_lpm6_l1_stage``         group words, popcount, LF1 leaves
    ``chn_lpm6_chunk_stage``      stages 2 to 15, path compare, cover and leaf
    ``chn_lpm6_resolve``          delta rule, default routes, results in order
@@ -46,7 +46,7 @@ take the IPv4 units' protocols unchanged.
 ==================
 
 The lookup side of the IPv6 engine is one pipeline that takes a slot per clock
-from the front end (``chn_lpm6_fe``) and returns every lookup's result exactly
+from the front end (``chn_fe``) and returns every lookup's result exactly
 110 cycles after its accept cycle. A slot holds a lookup, a merge token or
 nothing. A lookup passes the level-1 stage (``chn_lpm6_l1_stage``), fourteen
 chunk stages (``chn_lpm6_chunk_stage``, ``STAGE`` 2 to 15) and the resolve
@@ -61,7 +61,7 @@ The modules and the state each one owns are listed below.
 
    * - Module
      - Owns
-   * - ``chn_lpm6_fe``
+   * - ``chn_fe``
      - four 8-deep port queues (``chn_fe_port``), result credits, merge slot
        counter (``chn_fe_share``), weighted arbiter (``chn_fe_arb``)
    * - ``chn_lpm6_l1_stage``
@@ -292,11 +292,13 @@ to their own.
 
    * - Checker
      - Properties
-   * - ``chn_lpm6_fe_chk``
+   * - ``chn_fe_chk``
      - a refused request is held, no queue overflow, credits within
        ``CREDITS`` and a grant only with a credit, one grant a slot, the slot
        follows the grant, merge token only when wanted and within
-       MERGE_SHARE + 1 cycles of waiting, ready low before initialization
+       MERGE_SHARE + 1 cycles of waiting, ready low before initialization,
+       arbiter progress at equal weights. It is the IPv4 engine's checker and
+       reports a failure by ``$error`` alone, not in the failure count.
    * - ``chn_lpm6_l1_chk``
      - G1 and LF1 pops exactly on a token with a request, read responses two
        cycles after a read pop, output slot 7 cycles after the input slot,

@@ -7,6 +7,7 @@ rtl/common/chn_reset_sync.sv
 rtl/fe/chn_fe_port.sv
 rtl/fe/chn_fe_share.sv
 rtl/fe/chn_fe_arb.sv
+rtl/fe/chn_fe.sv
 rtl/lookup/chn_popcount16.sv
 rtl/regs/chn_regs_counter.sv
 rtl/regs/chn_regs_access.sv

@@ -5,31 +5,40 @@
 module chn_fe_chk
   import chn_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS  = 4,
-    parameter bit          RPF        = 1'b0,
-    parameter int unsigned CREDITS    = DEFAULT_CREDITS,
-    parameter int unsigned WAIT_BOUND = 8
+    parameter int unsigned NUM_PORTS     = 4,
+    parameter bit          RPF           = 1'b0,
+    parameter int unsigned CREDITS       = DEFAULT_CREDITS,
+    parameter int unsigned WAIT_BOUND    = 8,
+    parameter int unsigned LOOKUP_ADDR_W = ADDR_W,
+    parameter int unsigned MERGE_SHARE_W = SHARE_W,
+    parameter int unsigned SLOT_W        = $bits(slot_t),
+    // The slot has the source-lookup fields, laid out as in slot_t
+    parameter bit          SOURCE_FIELDS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
+    input logic init_done,
 
-    input logic [NUM_PORTS-1:0]                lookup_req_valid,
-    input logic [NUM_PORTS-1:0]                lookup_req_ready,
-    input logic [NUM_PORTS-1:0][    VRF_W-1:0] lookup_req_vrf,
-    input logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_addr,
-    input logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_src,
-    input logic [NUM_PORTS-1:0][IN_PORT_W-1:0] lookup_req_in_port,
-    input logic [NUM_PORTS-1:0][    TAG_W-1:0] lookup_req_tag,
-    input logic [NUM_PORTS-1:0]                lookup_credit_return,
+    input logic [NUM_PORTS-1:0]                    lookup_req_valid,
+    input logic [NUM_PORTS-1:0]                    lookup_req_ready,
+    input logic [NUM_PORTS-1:0][        VRF_W-1:0] lookup_req_vrf,
+    input logic [NUM_PORTS-1:0][LOOKUP_ADDR_W-1:0] lookup_req_addr,
+    input logic [NUM_PORTS-1:0][LOOKUP_ADDR_W-1:0] lookup_req_src,
+    input logic [NUM_PORTS-1:0][    IN_PORT_W-1:0] lookup_req_in_port,
+    input logic [NUM_PORTS-1:0][        TAG_W-1:0] lookup_req_tag,
+    input logic [NUM_PORTS-1:0]                    lookup_credit_return,
 
-    input logic  [MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
-    input logic  [  SHARE_W-1:0]               cfg_merge_share,
-    input logic                                merge_fe_want,
-    input logic                                fe_merge_grant,
-    // Address fields are not checked here
+    input logic [    MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
+    input logic [MERGE_SHARE_W-1:0]               cfg_merge_share,
+    input logic                                   merge_fe_want,
+    input logic                                   fe_merge_grant,
+    input logic                                   slot_valid,
+    input logic                                   slot_token,
+    // Lookup fields are checked only where the slot has the source fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input slot_t                               fe_slot_s1,
+    input logic [       SLOT_W-1:0]               fe_slot_s1,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [    MAX_PORTS-1:0]               fe_regs_accept,
 
     input logic                                        run_q,
     input logic [NUM_PORTS-1:0]                        req_in_valid_q,
@@ -60,7 +69,7 @@ module chn_fe_chk
     end
   end
 
-  assign share_default = cfg_merge_share >= SHARE_W'(DEFAULT_MERGE_SHARE);
+  assign share_default = cfg_merge_share >= MERGE_SHARE_W'(DEFAULT_MERGE_SHARE);
 
   // ===========================================================================
   // Per-port checks
@@ -139,8 +148,8 @@ module chn_fe_chk
     else $error("port %0d: client returned a credit it did not hold", p);
 
     a_credit_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot[p] |-> credit_q[p] != '0)
-    else $error("port %0d: grant without a credit", p);
+    assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot[p] |-> credit_q[p] != '0 && run_q)
+    else $error("port %0d: grant without a credit or before initialization", p);
 
     a_weight_nonzero :
     assert property (@(posedge clk) disable iff (!rst_n) cfg_port_weight[p] != '0)
@@ -153,14 +162,37 @@ module chn_fe_chk
     else $error("port %0d: eligible for more than %0d cycles", p, WAIT_BOUND);
   end
 
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> lookup_req_ready == '0)
+  else $error("lookup ready before initialization finished");
+
   // ===========================================================================
   // Slot checks
   // ===========================================================================
 
+  logic grant_any;
+
+  assign grant_any = arb_grant_onehot != '0;
+
+  // The second lookup of an rpf2 pair takes the slot after its grant's own
+  a_slot_follows_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid == ($past(
+      grant_any
+  ) || (RPF && $past(
+      grant_any, 2
+  ))) && slot_token == $past(
+      fe_merge_grant
+  ))
+  else $error("slot does not follow the grants of the cycles before");
+
+  a_accept_event :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_regs_accept == MAX_PORTS'($past(arb_grant_onehot)))
+  else $error("accept counter event does not follow the grant");
+
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {fe_merge_grant, arb_grant_onehot}
-  ) && !(fe_slot_s1.valid && fe_slot_s1.token))
+  ) && !(slot_valid && slot_token))
   else $error("more than one slot granted in a cycle");
 
   a_token_wanted :
@@ -168,45 +200,83 @@ module chn_fe_chk
   else $error("merge token granted without a request");
 
   a_token_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |=> fe_slot_s1.token && !fe_slot_s1.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |=> slot_token && !slot_valid)
   else $error("merge grant not followed by a token slot");
 
   a_lookup_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot != '0 |=> fe_slot_s1.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant_onehot != '0 |=> slot_valid)
   else $error("lookup grant not followed by a slot");
 
   if (RPF) begin : g_pair
+    // Each check reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_t slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slot = slot_t'(fe_slot_s1);
+
     a_pair_second :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      fe_slot_s1.valid && fe_slot_s1.src |=>
-        fe_slot_s1.valid && !fe_slot_s1.src && $stable(
-        fe_slot_s1.port
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid && slot.src |=> slot_valid && !slot.src && $stable(
+        slot.port
     ) && $stable(
-        fe_slot_s1.vrf
+        slot.vrf
     ) && $stable(
-        fe_slot_s1.vrf_en
+        slot.vrf_en
     ) && $stable(
-        fe_slot_s1.tag
+        slot.tag
     ) && $stable(
-        fe_slot_s1.in_port
+        slot.in_port
     ))
     else $error("rpf2 pair split");
 
     a_pair_first :
-    assert property (@(posedge clk) disable iff (!rst_n) fe_slot_s1.valid && !fe_slot_s1.src |-> $past(
-        fe_slot_s1.valid && fe_slot_s1.src
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid && !slot.src |-> $past(slot_valid && slot.src))
     else $error("destination lookup without its source lookup");
 
     a_pair_no_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
       arb_grant_onehot != '0 |=> arb_grant_onehot == '0 && !fe_merge_grant)
     else $error("grant inside an rpf2 pair");
-  end else begin : g_single
+  end else if (SOURCE_FIELDS) begin : g_single
+    // Each check reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_t slot;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign slot = slot_t'(fe_slot_s1);
+
     a_no_src :
-    assert property (@(posedge clk) disable iff (!rst_n) fe_slot_s1.valid |-> !fe_slot_s1.src)
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> !slot.src)
     else $error("source lookup in the lpm4 build");
   end
+
+  // ===========================================================================
+  // Merge token wait
+  // ===========================================================================
+
+  // The merge engine waits at most one share period for its slot, and one
+  // cycle more where the period ends on the second slot of an rpf2 pair. A
+  // share written during the wait can shorten the period but not the count
+  // already made, so the bound is the largest share seen since the wait began.
+  int unsigned want_wait;
+  int unsigned share_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      want_wait   <= 0;
+      share_bound <= 0;
+    end else if (!run_q || !merge_fe_want || fe_merge_grant) begin
+      want_wait   <= 0;
+      share_bound <= int'(cfg_merge_share);
+    end else begin
+      want_wait   <= want_wait + 1;
+      share_bound <= (int'(cfg_merge_share) > share_bound) ? int'(cfg_merge_share) : share_bound;
+    end
+  end
+
+  a_merge_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) want_wait <= share_bound + 1)
+  else $error("merge engine waited %0d cycles for a token slot, over %0d", want_wait, share_bound + 1);
 
   // ===========================================================================
   // Cover points

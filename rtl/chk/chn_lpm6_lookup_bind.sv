@@ -50,29 +50,6 @@ bind chn_lpm6_resolve chn_lpm6_resolve_chk u_resolve_chk (
     .resolve_regs_hit(resolve_regs_hit)
 );
 
-bind chn_lpm6_fe chn_lpm6_fe_chk #(
-    .CREDITS(CREDITS)
-) u_fe_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .init_done       (init_done),
-    .lookup_req_valid(lookup_req_valid),
-    .lookup_req_ready(lookup_req_ready),
-    .lookup_req_vrf  (lookup_req_vrf),
-    .lookup_req_addr (lookup_req_addr),
-    .lookup_req_tag  (lookup_req_tag),
-    .cfg_merge_share (cfg_merge_share),
-    .merge_fe_want   (merge_fe_want),
-    .fe_merge_grant  (fe_merge_grant),
-    .fe_slot_s1      (fe_slot_s1),
-    .fe_regs_accept  (fe_regs_accept),
-    .run_q           (run_q),
-    .port_in_valid   (port_in_valid),
-    .queue_push_ready(queue_push_ready),
-    .arb_grant_onehot(arb_grant_onehot),
-    .credit_count    (credit_count)
-);
-
 bind chn_lpm6_top chn_lpm6_top_chk #(
     .CREDITS(CREDITS)
 ) u_top_chk (

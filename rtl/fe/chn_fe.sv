@@ -5,10 +5,15 @@
 module chn_fe
   import chn_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4,
-    parameter bit          RPF       = 1'b0,
-    parameter int unsigned NUM_VRF   = 16,
-    parameter int unsigned CREDITS   = DEFAULT_CREDITS
+    parameter int unsigned NUM_PORTS     = 4,
+    parameter bit          RPF           = 1'b0,
+    parameter int unsigned NUM_VRF       = 16,
+    parameter int unsigned CREDITS       = DEFAULT_CREDITS,
+    parameter int unsigned LOOKUP_ADDR_W = ADDR_W,
+    parameter int unsigned MERGE_SHARE_W = SHARE_W,
+    parameter type         fe_slot_t     = slot_t,
+    // The slot type has the source-lookup fields (src, rpf_strict, in_port)
+    parameter bit          SOURCE_FIELDS = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,33 +22,36 @@ module chn_fe
     // Configuration
     input logic [MAX_VRF-1:0] cfg_vrf_enable,
 
-    input logic [  MAX_VRF-1:0]               cfg_rpf_strict,
+    // Strict mode is read only where the slot has the source fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [      MAX_VRF-1:0]               cfg_rpf_strict,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Weights of ports above NUM_PORTS are not used in the rpf2 build
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
+    input logic [    MAX_PORTS-1:0][WEIGHT_W-1:0] cfg_port_weight,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [  SHARE_W-1:0]               cfg_merge_share,
+    input logic [MERGE_SHARE_W-1:0]               cfg_merge_share,
 
     // Lookup requests
-    input  logic [NUM_PORTS-1:0]                lookup_req_valid,
-    output logic [NUM_PORTS-1:0]                lookup_req_ready,
-    input  logic [NUM_PORTS-1:0][    VRF_W-1:0] lookup_req_vrf,
-    input  logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_addr,
+    input  logic [NUM_PORTS-1:0]                    lookup_req_valid,
+    output logic [NUM_PORTS-1:0]                    lookup_req_ready,
+    input  logic [NUM_PORTS-1:0][        VRF_W-1:0] lookup_req_vrf,
+    input  logic [NUM_PORTS-1:0][LOOKUP_ADDR_W-1:0] lookup_req_addr,
     // Source and ingress port are carried by the rpf2 build only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [NUM_PORTS-1:0][   ADDR_W-1:0] lookup_req_src,
-    input  logic [NUM_PORTS-1:0][IN_PORT_W-1:0] lookup_req_in_port,
+    input  logic [NUM_PORTS-1:0][LOOKUP_ADDR_W-1:0] lookup_req_src,
+    input  logic [NUM_PORTS-1:0][    IN_PORT_W-1:0] lookup_req_in_port,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [NUM_PORTS-1:0][    TAG_W-1:0] lookup_req_tag,
-    input  logic [NUM_PORTS-1:0]                lookup_credit_return,
+    input  logic [NUM_PORTS-1:0][        TAG_W-1:0] lookup_req_tag,
+    input  logic [NUM_PORTS-1:0]                    lookup_credit_return,
 
     // Merge tokens
     input  logic merge_fe_want,
     output logic fe_merge_grant,
 
     // Pipeline and counters
-    output slot_t                 fe_slot_s1,
-    output logic  [MAX_PORTS-1:0] fe_regs_accept
+    output fe_slot_t                 fe_slot_s1,
+    output logic     [MAX_PORTS-1:0] fe_regs_accept
 );
 
   // ===========================================================================
@@ -56,17 +64,17 @@ module chn_fe
   localparam logic [MAX_VRF-1:0] VRF_PRESENT = MAX_VRF'((64'd1 << NUM_VRF) - 64'd1);
 
   typedef struct packed {
-    logic [ADDR_W-1:0]    src;
-    logic [IN_PORT_W-1:0] in_port;
-    logic [VRF_W-1:0]     vrf;
-    logic [ADDR_W-1:0]    addr;
-    logic [TAG_W-1:0]     tag;
+    logic [LOOKUP_ADDR_W-1:0] src;
+    logic [IN_PORT_W-1:0]     in_port;
+    logic [VRF_W-1:0]         vrf;
+    logic [LOOKUP_ADDR_W-1:0] addr;
+    logic [TAG_W-1:0]         tag;
   } fe_req_t;
 
-  // The lpm4 queues hold only the lower fields, so the source address and
-  // ingress port of their heads read as zero.
+  // Without rpf2 pairing the queues hold only the lower fields, so the source
+  // address and ingress port of their heads read as zero.
   localparam int unsigned ENTRY_W = $bits(fe_req_t);
-  localparam int unsigned DST_ENTRY_W = VRF_W + ADDR_W + TAG_W;
+  localparam int unsigned DST_ENTRY_W = VRF_W + LOOKUP_ADDR_W + TAG_W;
   localparam int unsigned QUEUE_W = RPF ? ENTRY_W : DST_ENTRY_W;
 
   // ===========================================================================
@@ -154,7 +162,7 @@ module chn_fe
   assign slot_boundary = run_q && !pair_second_q;
 
   chn_fe_share #(
-      .SHARE_W(SHARE_W)
+      .SHARE_W(MERGE_SHARE_W)
   ) u_share (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -192,13 +200,18 @@ module chn_fe
   // Slot register
   // ===========================================================================
 
-  fe_req_t              grant_req;
-  logic                 grant_vrf_en;
-  logic    [ADDR_W-1:0] pair_addr_q;
-  slot_t                slot_d;
-  slot_t                slot_data_q;
-  logic                 slot_valid_q;
-  logic                 slot_token_q;
+  // Source address and ingress port are read only where the slot has them
+  /* verilator lint_off UNUSEDSIGNAL */
+  fe_req_t                      grant_req;
+  logic     [LOOKUP_ADDR_W-1:0] pair_addr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         grant_vrf_en;
+  logic                         slot_load;
+  fe_slot_t                     slot_grant;
+  fe_slot_t                     slot_d;
+  fe_slot_t                     slot_data_q;
+  logic                         slot_valid_q;
+  logic                         slot_token_q;
 
   always_comb begin
     grant_req = queue_head[0];
@@ -209,45 +222,53 @@ module chn_fe
     end
   end
 
+  // VRF enable is sampled here, in the accept cycle
   assign grant_vrf_en = cfg_vrf_enable[grant_req.vrf] && VRF_PRESENT[grant_req.vrf];
 
-  // Next slot: second half of a pair, merge token, or granted lookup
+  // Fields of every slot type
   always_comb begin
-    slot_d = slot_data_q;
-    if (pair_second_q) begin
-      slot_d.valid = 1'b1;
-      slot_d.token = 1'b0;
-      slot_d.src   = 1'b0;
-      slot_d.addr  = pair_addr_q;
-    end else if (arb_grant_valid) begin
-      slot_d.valid      = 1'b1;
-      slot_d.token      = 1'b0;
-      slot_d.port       = arb_grant_port;
-      slot_d.src        = RPF;
-      slot_d.vrf        = grant_req.vrf;
-      slot_d.vrf_en     = grant_vrf_en;
-      slot_d.rpf_strict = cfg_rpf_strict[grant_req.vrf];
-      slot_d.addr       = RPF ? grant_req.src : grant_req.addr;
-      slot_d.tag        = grant_req.tag;
-      slot_d.in_port    = grant_req.in_port;
-    end else begin
-      slot_d.valid = 1'b0;
-      slot_d.token = merge_grant;
-    end
+    slot_grant        = slot_data_q;
+    slot_grant.port   = arb_grant_port;
+    slot_grant.vrf    = grant_req.vrf;
+    slot_grant.vrf_en = grant_vrf_en;
+    slot_grant.addr   = grant_req.addr;
+    slot_grant.tag    = grant_req.tag;
   end
+
+  // Next slot: second half of a pair or granted lookup
+  if (SOURCE_FIELDS) begin : g_source_slot
+    always_comb begin
+      slot_d = slot_data_q;
+      if (pair_second_q) begin
+        slot_d.src  = 1'b0;
+        slot_d.addr = pair_addr_q;
+      end else begin
+        slot_d            = slot_grant;
+        slot_d.src        = RPF;
+        slot_d.rpf_strict = cfg_rpf_strict[grant_req.vrf];
+        slot_d.addr       = RPF ? grant_req.src : grant_req.addr;
+        slot_d.in_port    = grant_req.in_port;
+      end
+    end
+  end else begin : g_slot
+    assign slot_d = slot_grant;
+  end
+
+  // A merge token takes only a slot that holds no lookup
+  assign slot_load = pair_second_q || arb_grant_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= 1'b0;
       slot_token_q <= 1'b0;
     end else begin
-      slot_valid_q <= slot_d.valid;
-      slot_token_q <= slot_d.token;
+      slot_valid_q <= slot_load;
+      slot_token_q <= !slot_load && merge_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pair_second_q || arb_grant_valid) begin
+    if (slot_load) begin
       slot_data_q <= slot_d;
     end
   end

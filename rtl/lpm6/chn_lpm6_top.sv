@@ -167,20 +167,28 @@ module chn_lpm6_top
   // Front end
   // ===========================================================================
 
-  chn_lpm6_fe #(
-      .NUM_VRF(NUM_VRF),
-      .CREDITS(CREDITS)
+  chn_fe #(
+      .NUM_PORTS    (L6_PORTS),
+      .NUM_VRF      (NUM_VRF),
+      .CREDITS      (CREDITS),
+      .LOOKUP_ADDR_W(L6_ADDR_W),
+      .MERGE_SHARE_W(L6_SHARE_W),
+      .fe_slot_t    (l6_slot_t),
+      .SOURCE_FIELDS(1'b0)
   ) u_fe (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
       .init_done           (init_done),
       .cfg_vrf_enable      (cfg.vrf_enable),
+      .cfg_rpf_strict      ('0),
       .cfg_port_weight     (cfg.port_weight),
       .cfg_merge_share     (cfg.merge_share),
       .lookup_req_valid    (lookup_req_valid),
       .lookup_req_ready    (lookup_req_ready),
       .lookup_req_vrf      (lookup_req_vrf),
       .lookup_req_addr     (lookup_req_addr),
+      .lookup_req_src      ('0),
+      .lookup_req_in_port  ('0),
       .lookup_req_tag      (lookup_req_tag),
       .lookup_credit_return(lookup_credit_return),
       .merge_fe_want       (merge_fe_want),

@@ -1,4 +1,3 @@
-rtl/lpm6/chn_lpm6_fe.sv
 rtl/lpm6/chn_lpm6_l1_stage.sv
 rtl/lpm6/chn_lpm6_chunk_stage.sv
 rtl/lpm6/chn_lpm6_resolve.sv
