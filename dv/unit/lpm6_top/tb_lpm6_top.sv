@@ -352,7 +352,7 @@ module tb;
 
   task automatic finish_run();
     int unsigned failed;
-    failed = fail_count + chn_lpm6_lookup_chk_pkg::failures;
+    failed = fail_count + chn_lpm6_lookup_chk_pkg::failures + chn_lookup_chk_pkg::failures;
     $display("%0d passed, %0d failed", pass_count, failed);
     if (failed != 0) begin
       $error("lpm6 top smoke run failed");
