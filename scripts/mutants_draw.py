@@ -11,6 +11,8 @@ import sys
 import tempfile
 from pathlib import Path
 
+from mutants_run import list_files
+
 UNITS = ["fe", "lookup", "update", "merge", "alloc", "regs"]
 COLUMNS = ["id", "file", "line", "old", "new", "test"]
 NOTE = "# Deliberate test bugs: each row is applied to a copy of the tree by the mutant runner, never to the product"
@@ -47,20 +49,31 @@ SKIPPED = re.compile(
 # nothing can see, so they are not drawn
 RESET_TEST = re.compile(r"\bif\s*\(\s*!\s*rst_n")
 
+# Engines that instance units shared with another engine: the engine's file
+# list, the prefix of its unit benches and its top-level suite. A row counts
+# for the engine whose test it names.
+BLOCKS = {
+    "lpm6": {"list": "rtl/lpm6.f", "benches": "lpm6_", "suite": "lpm6"},
+}
+
 
 def strip_comment(text):
     return text.split("//", 1)[0]
 
 
-def unit_sources(unit):
-    # The unit's own sources from every file list in its folder
+def unit_sources(unit, block=None):
+    # The unit's own sources from every file list in its folder, or those that
+    # the block's file list names
     folder = Path("rtl") / unit
+    if block:
+        words = list_files(Path("."), BLOCKS[block]["list"])
+    else:
+        words = [word for listing in sorted(folder.glob("*.f")) for word in listing.read_text().split()]
     sources = []
-    for listing in sorted(folder.glob("*.f")):
-        for word in listing.read_text().split():
-            path = Path(word)
-            if word.endswith(".sv") and path.parent == folder and path not in sources:
-                sources.append(path)
+    for word in words:
+        path = Path(word)
+        if word.endswith(".sv") and path.parent == folder and path not in sources:
+            sources.append(path)
     return sources
 
 
@@ -132,14 +145,27 @@ def mutate(text, mutant_id):
     return None
 
 
-def catching_test(path):
-    # The unit's own bench, or a bench named after the file's block, else the top level
+def block_test(path, block):
+    # The block's smallest unit bench that compiles the file, else its suite
+    benches = []
+    for listing in sorted(Path("dv/unit").glob(f"{BLOCKS[block]['benches']}*/tb.f")):
+        files = list_files(Path("."), str(listing))
+        if str(path) in files:
+            benches.append((len(files), listing.parent.name))
+    return f"unit.{min(benches)[1]}" if benches else BLOCKS[block]["suite"]
+
+
+def catching_test(path, block=None):
+    # The unit's own bench, or a bench named after the file's block, else the
+    # lpm4 suite, since every suite together would count for no one block
+    if block:
+        return block_test(path, block)
     unit = Path(path).parts[1]
     benches = sorted(bench.parent.name for bench in Path("dv/unit").glob("*/tb.f"))
     for bench in benches:
         if bench == unit or Path(path).stem.startswith(f"chn_{bench}"):
             return f"unit.{bench}"
-    return "top"
+    return "lpm4"
 
 
 def read_table(path):
@@ -149,6 +175,14 @@ def read_table(path):
             if line.strip() and not line.startswith("#"):
                 rows.append(dict(zip(COLUMNS, line.split("\t"))))
     return rows
+
+
+def used_ids(path):
+    # Every id the table has held, so that a removed row's id is never given again
+    history = subprocess.run(
+        ["git", "log", "--format=", "-p", "--", str(path)], capture_output=True, text=True, check=True
+    ).stdout
+    return {int(match) for match in re.findall(r"^[-+ ](\d+)\t", history, re.MULTILINE)}
 
 
 def write_table(path, rows):
@@ -164,15 +198,16 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="chinle-lpm")
     parser.add_argument("--units", nargs="*", default=UNITS, help="folders under rtl/")
-    parser.add_argument("--files", nargs="*", type=Path, help="only these sources of the units")
+    parser.add_argument("--block", choices=sorted(BLOCKS), help="the units as this engine instances them")
+    parser.add_argument("--files", nargs="*", type=Path, help="only these sources, in the units that hold one")
     parser.add_argument("--since", help="only lines written by commits after this revision")
     parser.add_argument("--test", help="catching test of every drawn row, such as a build's whole suite")
     args = parser.parse_args()
 
-    sources = {unit: unit_sources(unit) for unit in args.units}
+    sources = {unit: unit_sources(unit, args.block) for unit in args.units}
     if args.files:
-        sources = {unit: [path for path in paths if path in args.files] for unit, paths in sources.items()}
         unknown = set(args.files) - {path for paths in sources.values() for path in paths}
+        sources = {unit: [path for path in paths if path in args.files] or paths for unit, paths in sources.items()}
         if unknown:
             print(f"mutants_draw: not a source of the units: {' '.join(sorted(map(str, unknown)))}")
             return 1
@@ -184,7 +219,7 @@ def main():
 
     rows = read_table(args.table)
     taken = {f"{row['file']}:{row['line']}" for row in rows}
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    next_id = max({int(row["id"]) for row in rows} | used_ids(args.table), default=0) + 1
 
     # Each unit gets an equal share, and half of all lines are control logic
     shares = [args.count // len(args.units) + (index < args.count % len(args.units)) for index in range(len(args.units))]
@@ -219,7 +254,7 @@ def main():
                 "line": number,
                 "old": text.strip(),
                 "new": new_text.strip(),
-                "test": args.test or catching_test(file_name),
+                "test": args.test or catching_test(file_name, args.block),
             }
         )
         next_id += 1
