@@ -8,32 +8,33 @@ module chn_alloc_reclaim
     parameter int unsigned DEPTH   = 8,
     parameter int unsigned DELAY   = RECLAIM_DELAY,
     parameter int unsigned AGE_W   = $clog2(DELAY + 1),
-    parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned COUNT_W = $clog2(DEPTH + 1),
+    parameter type         entry_t = free_req_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic      push_valid,
-    output logic      push_ready,
-    input  free_req_t push_data,
+    input  logic   push_valid,
+    output logic   push_ready,
+    input  entry_t push_data,
 
-    output logic      pop_valid,
-    input  logic      pop_ready,
-    output free_req_t pop_data,
+    output logic   pop_valid,
+    input  logic   pop_ready,
+    output entry_t pop_data,
 
     output logic empty
 );
 
   localparam int unsigned SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  free_req_t                          entry_q   [DEPTH];
-  logic      [  DEPTH-1:0][AGE_W-1:0] age_q;
-  logic      [ SLOT_W-1:0]            wr_ptr_q;
-  logic      [ SLOT_W-1:0]            rd_ptr_q;
-  logic      [COUNT_W-1:0]            count_q;
-  logic                               push_fire;
-  logic                               pop_fire;
-  logic      [  AGE_W-1:0]            pop_age;
+  entry_t                          entry_q   [DEPTH];
+  logic   [  DEPTH-1:0][AGE_W-1:0] age_q;
+  logic   [ SLOT_W-1:0]            wr_ptr_q;
+  logic   [ SLOT_W-1:0]            rd_ptr_q;
+  logic   [COUNT_W-1:0]            count_q;
+  logic                            push_fire;
+  logic                            pop_fire;
+  logic   [  AGE_W-1:0]            pop_age;
 
   assign push_ready = (count_q != COUNT_W'(DEPTH));
   assign push_fire  = push_valid && push_ready;

@@ -5,73 +5,89 @@
 module chn_alloc_chk
   import chn_pkg::*;
 #(
-    parameter int unsigned NUM_VRF       = 16,
-    parameter int unsigned LF1_WORDS     = 16384,
-    parameter int unsigned C2_WORDS      = 16384,
-    parameter int unsigned LF2_WORDS     = 32768,
-    parameter int unsigned C3_WORDS      = 16384,
-    parameter int unsigned LF3_WORDS     = 16384,
+    parameter int unsigned NUM_VRF = 16,
+    parameter int unsigned POOLS = NUM_POOLS,
+    parameter logic [POOLS-1:0][31:0] POOL_WORDS = {32'd16384, 32'd16384, 32'd32768, 32'd16384, 32'd16384},
+    parameter logic [POOLS-1:0][CLASS_W-1:0] POOL_CLASS = POOL_TOP,
     parameter int unsigned RECLAIM_DEPTH = 8,
-    parameter int unsigned AGE_W         = $clog2(RECLAIM_DELAY + 1),
-    parameter int unsigned COUNT_W       = $clog2(RECLAIM_DEPTH + 1)
+    parameter int unsigned RECLAIM_CYCLES = RECLAIM_DELAY,
+    parameter bit PAGE_QUOTA = 1'b0,
+    parameter int unsigned CHARGE_LEN_W = LEN_W,
+    parameter int unsigned HOLD_PAGES_W = HOLD_W,
+    parameter int unsigned COUNT_W = WORDS_W,
+    parameter int unsigned POOL_SEL_W = POOL_ID_W,
+    parameter int unsigned LIMIT_W = NUM_POOLS * WORDS_W,
+    parameter int unsigned AGE_W = $clog2(RECLAIM_CYCLES + 1),
+    parameter int unsigned RECLAIM_COUNT_W = $clog2(RECLAIM_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
 
-    input logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] cfg_pool_max,
+    // Limits of every VRF, a word count per pool or one fraction of all pools
+    input logic [MAX_VRF-1:0][LIMIT_W-1:0] cfg_pool_min,
+    input logic [MAX_VRF-1:0][LIMIT_W-1:0] cfg_pool_max,
 
-    input logic                    upd_alloc_charge_valid,
-    input logic        [VRF_W-1:0] upd_alloc_charge_vrf,
-    input logic        [LEN_W-1:0] upd_alloc_charge_len,
-    input logic                    charge_accept,
-    input logic                    alloc_upd_charge_done,
-    input status_e                 alloc_upd_charge_code,
-    input logic                    merge_alloc_release_valid,
-    input logic        [VRF_W-1:0] merge_alloc_release_vrf,
-    input pool_pages_t             merge_alloc_release_pages,
+    input logic                                         upd_alloc_charge_valid,
+    input logic    [       VRF_W-1:0]                   upd_alloc_charge_vrf,
+    input logic    [CHARGE_LEN_W-1:0]                   upd_alloc_charge_len,
+    input logic                                         charge_accept,
+    input logic                                         charge_snapshot,
+    input logic                                         alloc_upd_charge_done,
+    input status_e                                      alloc_upd_charge_code,
+    input logic                                         merge_alloc_release_valid,
+    input logic    [       VRF_W-1:0]                   merge_alloc_release_vrf,
+    input logic    [       POOLS-1:0][HOLD_PAGES_W-1:0] merge_alloc_release_pages,
 
-    input logic                         merge_alloc_req_valid,
-    input logic                         alloc_merge_req_ready,
-    input alloc_req_t                   merge_alloc_req,
-    input logic                         alloc_merge_rsp_valid,
-    input logic       [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
-    input logic                         alloc_merge_rsp_page,
-    input logic                         alloc_merge_rsp_lent,
-    input logic       [  NUM_POOLS-1:0] alloc_merge_lent,
-    input logic                         alloc_merge_quiet,
-    input logic                         merge_alloc_free_valid,
-    input logic                         alloc_merge_free_ready,
-    input free_req_t                    merge_alloc_free,
+    input logic                          merge_alloc_req_valid,
+    input logic                          alloc_merge_req_ready,
+    input logic        [      VRF_W-1:0] merge_alloc_req_vrf,
+    input logic        [ POOL_SEL_W-1:0] merge_alloc_req_pool,
+    input logic        [    CLASS_W-1:0] merge_alloc_req_class,
+    input alloc_mode_e                   merge_alloc_req_mode,
+    input logic                          alloc_merge_rsp_valid,
+    input logic        [POOL_ADDR_W-1:0] alloc_merge_rsp_addr,
+    input logic                          alloc_merge_rsp_page,
+    input logic                          alloc_merge_rsp_lent,
+    input logic        [      POOLS-1:0] alloc_merge_lent,
+    input logic                          alloc_merge_quiet,
+    input logic                          merge_alloc_free_valid,
+    input logic                          alloc_merge_free_ready,
+    input logic        [      VRF_W-1:0] merge_alloc_free_vrf,
+    input logic        [ POOL_SEL_W-1:0] merge_alloc_free_pool,
+    input logic        [    CLASS_W-1:0] merge_alloc_free_class,
+    input logic        [POOL_ADDR_W-1:0] merge_alloc_free_addr,
 
     // High while the merge engine has a step in progress
     input logic merge_step_busy,
 
-    input logic        [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] alloc_regs_vrf_live,
-    input logic        [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] alloc_regs_vrf_charged,
-    input pool_words_t                                           alloc_regs_pool_free,
-    input pool_words_t                                           alloc_regs_pool_live,
-    input pool_words_t                                           alloc_regs_pool_charged,
+    // Status counts, in words or with the page quota in pages
+    input logic [MAX_VRF-1:0][  POOLS-1:0][COUNT_W-1:0] alloc_regs_vrf_live,
+    input logic [MAX_VRF-1:0][  POOLS-1:0][COUNT_W-1:0] alloc_regs_vrf_charged,
+    input logic [  POOLS-1:0][COUNT_W-1:0]              alloc_regs_pool_free,
+    input logic [  POOLS-1:0][WORDS_W-1:0]              alloc_regs_pool_live,
+    input logic [  POOLS-1:0][COUNT_W-1:0]              alloc_regs_pool_charged,
 
     // Reclaim queue
-    input logic               reclaim_pop,
-    input logic [  AGE_W-1:0] reclaim_age,
-    input logic [COUNT_W-1:0] reclaim_count
+    input logic                       reclaim_pop,
+    input logic [          AGE_W-1:0] reclaim_age,
+    input logic [RECLAIM_COUNT_W-1:0] reclaim_count
 );
 
   // ===========================================================================
   // Bounds
   // ===========================================================================
 
-  function automatic int unsigned max_words(input int unsigned first, input int unsigned second);
-    return (first > second) ? first : second;
+  function automatic int unsigned largest_pool();
+    int unsigned words;
+    words = 0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      words = (POOL_WORDS[pool] > words) ? POOL_WORDS[pool] : words;
+    end
+    return words;
   endfunction
 
-  localparam int unsigned PAGE_CLASS[NUM_POOLS] = '{4, 2, 6, 2, 6};
-  localparam int unsigned POOL_WORDS[NUM_POOLS] = '{LF1_WORDS, C2_WORDS, LF2_WORDS, C3_WORDS, LF3_WORDS};
-  localparam int unsigned MAX_WORDS = max_words(
-      LF1_WORDS, max_words(C2_WORDS, max_words(LF2_WORDS, max_words(C3_WORDS, LF3_WORDS)))
-  );
+  localparam int unsigned MAX_WORDS = largest_pool();
   localparam int unsigned CHARGE_BOUND = 12;
 
   // A free takes at most 4 cycles a class to join, one to return the page
@@ -80,13 +96,26 @@ module chn_alloc_chk
   localparam int unsigned FREE_OP_CYCLES = 40;
 
   // Longest wait of an allocation whose memory is in the reclaim queue or
-  // the free lists when it is accepted (434 cycles)
-  localparam int unsigned ALLOC_BOUND = RECLAIM_DELAY + (RECLAIM_DEPTH + 2) * FREE_OP_CYCLES;
+  // the free lists when it is accepted (434 cycles in the IPv4 engine)
+  localparam int unsigned ALLOC_BOUND = RECLAIM_CYCLES + (RECLAIM_DEPTH + 2) * FREE_OP_CYCLES;
 
   // Largest hold and largest release of one entry, in pages
   localparam int unsigned MAX_HOLD = 32;
-  localparam int unsigned MAX_RELEASE = (1 << HOLD_W) - 1;
+  localparam int unsigned MAX_RELEASE = (1 << HOLD_PAGES_W) - 1;
   localparam int unsigned INIT_BOUND = MAX_WORDS + 16;
+
+  function automatic int unsigned page_words(input int unsigned pool);
+    return 1 << POOL_CLASS[pool];
+  endfunction
+
+  function automatic int unsigned pool_pages(input int unsigned pool);
+    return POOL_WORDS[pool] >> POOL_CLASS[pool];
+  endfunction
+
+  // Counts of one page in the status ports
+  function automatic longint page_counts(input int unsigned pool);
+    return PAGE_QUOTA ? 1 : longint'(page_words(pool));
+  endfunction
 
   // ===========================================================================
   // Shadow of handed-out blocks
@@ -94,25 +123,41 @@ module chn_alloc_chk
 
   localparam longint NEVER = -1;
 
+  typedef struct packed {
+    logic [VRF_W-1:0]      vrf;
+    logic [POOL_SEL_W-1:0] pool;
+    logic [CLASS_W-1:0]    size_class;
+    alloc_mode_e           mode;
+  } request_t;
+
+  typedef struct packed {
+    logic [VRF_W-1:0]       vrf;
+    logic [POOL_SEL_W-1:0]  pool;
+    logic [CLASS_W-1:0]     size_class;
+    logic [POOL_ADDR_W-1:0] addr;
+  } free_t;
+
   longint unsigned             cycle;
-  logic                        in_use      [NUM_POOLS] [MAX_WORDS];
-  logic            [VRF_W-1:0] user_vrf    [NUM_POOLS] [MAX_WORDS];
-  longint                      freed_at    [NUM_POOLS] [MAX_WORDS];
-  longint                      free_stamps [        $];
+  logic                        in_use      [POOLS] [MAX_WORDS];
+  logic            [VRF_W-1:0] user_vrf    [POOLS] [MAX_WORDS];
+  longint                      freed_at    [POOLS] [MAX_WORDS];
+  longint                      free_stamps [    $];
   int unsigned                 outstanding;
-  // verilator lint_off UNUSEDSIGNAL
-  alloc_req_t                  open_req;
-  // verilator lint_on UNUSEDSIGNAL
+  request_t                    open_req;
+  request_t                    request;
+  free_t                       free;
 
   logic                        alloc_fire;
   logic                        free_fire;
 
   assign alloc_fire = merge_alloc_req_valid && alloc_merge_req_ready;
   assign free_fire  = merge_alloc_free_valid && alloc_merge_free_ready;
+  assign request    = '{merge_alloc_req_vrf, merge_alloc_req_pool, merge_alloc_req_class, merge_alloc_req_mode};
+  assign free       = '{merge_alloc_free_vrf, merge_alloc_free_pool, merge_alloc_free_class, merge_alloc_free_addr};
 
-  function automatic int unsigned block_words(input pool_e pool, input logic [CLASS_W-1:0] size_class);
+  function automatic int unsigned block_words(input int unsigned pool, input logic [CLASS_W-1:0] size_class);
     int unsigned size;
-    size = (int'(size_class) > PAGE_CLASS[pool]) ? PAGE_CLASS[pool] : int'(size_class);
+    size = (size_class > POOL_CLASS[pool]) ? int'(POOL_CLASS[pool]) : int'(size_class);
     return 1 << size;
   endfunction
 
@@ -125,11 +170,13 @@ module chn_alloc_chk
   logic rsp_mode_bad;
 
   always_comb begin
+    int unsigned pool;
     int unsigned words;
-    int unsigned page_words;
+    int unsigned page_size;
     int unsigned page_base;
+    pool          = int'(open_req.pool);
     words         = 0;
-    page_words    = 0;
+    page_size     = 0;
     page_base     = 0;
     rsp_misplaced = 1'b0;
     rsp_owned     = 1'b0;
@@ -137,28 +184,28 @@ module chn_alloc_chk
     rsp_foreign   = 1'b0;
     rsp_page_used = 1'b0;
     rsp_mode_bad  = 1'b0;
-    if (alloc_merge_rsp_valid && open_req.pool <= POOL_LF3) begin
-      words = block_words(open_req.pool, open_req.size_class);
-      page_words = 1 << PAGE_CLASS[open_req.pool];
-      page_base = int'(alloc_merge_rsp_addr) & ~(page_words - 1);
+    if (alloc_merge_rsp_valid && pool < POOLS) begin
+      words = block_words(pool, open_req.size_class);
+      page_size = page_words(pool);
+      page_base = int'(alloc_merge_rsp_addr) & ~(page_size - 1);
       rsp_misplaced = (int'(alloc_merge_rsp_addr) % words != 0)
-                      || (int'(alloc_merge_rsp_addr) + words > POOL_WORDS[open_req.pool])
-                      || (open_req.pool == POOL_LF1 && int'(alloc_merge_rsp_addr) < page_words);
+                      || (int'(alloc_merge_rsp_addr) + words > POOL_WORDS[pool])
+                      || (pool == 0 && int'(alloc_merge_rsp_addr) < page_size);
       if (!rsp_misplaced) begin
         for (int unsigned word = 0; word < words; word++) begin
-          if (in_use[open_req.pool][int'(alloc_merge_rsp_addr)+word]) begin
+          if (in_use[pool][int'(alloc_merge_rsp_addr)+word]) begin
             rsp_owned = 1'b1;
           end
-          if (freed_at[open_req.pool][int'(alloc_merge_rsp_addr)+word] != NEVER
-              && longint'(cycle) - freed_at[open_req.pool][int'(alloc_merge_rsp_addr)+word] < longint'(RECLAIM_DELAY)) begin
+          if (freed_at[pool][int'(alloc_merge_rsp_addr)+word] != NEVER
+              && longint'(cycle) - freed_at[pool][int'(alloc_merge_rsp_addr)+word] < longint'(RECLAIM_CYCLES)) begin
             rsp_early = 1'b1;
           end
         end
-        for (int unsigned word = 0; word < page_words; word++) begin
-          if (in_use[open_req.pool][page_base+word] && user_vrf[open_req.pool][page_base+word] != open_req.vrf) begin
+        for (int unsigned word = 0; word < page_size; word++) begin
+          if (in_use[pool][page_base+word] && user_vrf[pool][page_base+word] != open_req.vrf) begin
             rsp_foreign = 1'b1;
           end
-          if (in_use[open_req.pool][page_base+word] && (alloc_merge_rsp_page || alloc_merge_rsp_lent)) begin
+          if (in_use[pool][page_base+word] && (alloc_merge_rsp_page || alloc_merge_rsp_lent)) begin
             rsp_page_used = 1'b1;
           end
         end
@@ -171,7 +218,7 @@ module chn_alloc_chk
       end
       if (alloc_merge_rsp_lent) begin
         rsp_mode_bad = (open_req.mode != ALLOC_RESERVE) || (page_base != int'(alloc_merge_rsp_addr))
-                       || !alloc_merge_lent[open_req.pool];
+                       || !alloc_merge_lent[pool];
       end
     end
   end
@@ -180,17 +227,18 @@ module chn_alloc_chk
   logic free_unowned;
 
   always_comb begin
+    int unsigned pool;
     int unsigned words;
+    pool         = int'(free.pool);
     words        = 0;
     free_unowned = 1'b0;
-    if (free_fire && merge_alloc_free.pool <= POOL_LF3) begin
-      words = block_words(merge_alloc_free.pool, merge_alloc_free.size_class);
-      if (int'(merge_alloc_free.addr) % words != 0 || int'(merge_alloc_free.addr) + words > POOL_WORDS[merge_alloc_free.pool]) begin
+    if (free_fire && pool < POOLS) begin
+      words = block_words(pool, free.size_class);
+      if (int'(free.addr) % words != 0 || int'(free.addr) + words > POOL_WORDS[pool]) begin
         free_unowned = 1'b1;
       end else begin
         for (int unsigned word = 0; word < words; word++) begin
-          if (!in_use[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word]
-              || user_vrf[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word] != merge_alloc_free.vrf) begin
+          if (!in_use[pool][int'(free.addr)+word] || user_vrf[pool][int'(free.addr)+word] != free.vrf) begin
             free_unowned = 1'b1;
           end
         end
@@ -204,7 +252,7 @@ module chn_alloc_chk
   always_comb begin
     reclaim_early = 1'b0;
     if (reclaim_pop && free_stamps.size() != 0) begin
-      reclaim_early = longint'(cycle) - free_stamps[0] < longint'(RECLAIM_DELAY);
+      reclaim_early = longint'(cycle) - free_stamps[0] < longint'(RECLAIM_CYCLES);
     end
   end
 
@@ -214,7 +262,7 @@ module chn_alloc_chk
       outstanding <= 0;
       open_req    <= '0;
       free_stamps.delete();
-      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
         for (int unsigned word = 0; word < MAX_WORDS; word++) begin
           in_use[pool][word]   <= 1'b0;
           user_vrf[pool][word] <= '0;
@@ -224,21 +272,19 @@ module chn_alloc_chk
     end else begin
       cycle <= cycle + 1;
       if (alloc_fire) begin
-        open_req <= merge_alloc_req;
+        open_req <= request;
       end
       outstanding <= outstanding + int'(alloc_fire) - int'(alloc_merge_rsp_valid);
-      if (alloc_merge_rsp_valid && !rsp_misplaced && open_req.pool <= POOL_LF3) begin
-        for (int unsigned word = 0; word < block_words(open_req.pool, open_req.size_class); word++) begin
+      if (alloc_merge_rsp_valid && !rsp_misplaced && int'(open_req.pool) < POOLS) begin
+        for (int unsigned word = 0; word < block_words(int'(open_req.pool), open_req.size_class); word++) begin
           in_use[open_req.pool][int'(alloc_merge_rsp_addr)+word]   <= 1'b1;
           user_vrf[open_req.pool][int'(alloc_merge_rsp_addr)+word] <= open_req.vrf;
         end
       end
-      if (free_fire && !free_unowned && merge_alloc_free.pool <= POOL_LF3) begin
-        for (
-            int unsigned word = 0; word < block_words(merge_alloc_free.pool, merge_alloc_free.size_class); word++
-        ) begin
-          in_use[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word]   <= 1'b0;
-          freed_at[merge_alloc_free.pool][int'(merge_alloc_free.addr)+word] <= longint'(cycle);
+      if (free_fire && !free_unowned && int'(free.pool) < POOLS) begin
+        for (int unsigned word = 0; word < block_words(int'(free.pool), free.size_class); word++) begin
+          in_use[free.pool][int'(free.addr)+word]   <= 1'b0;
+          freed_at[free.pool][int'(free.addr)+word] <= longint'(cycle);
         end
       end
       if (reclaim_pop && free_stamps.size() != 0) begin
@@ -255,27 +301,67 @@ module chn_alloc_chk
   // ===========================================================================
 
   // A lent reserve page belongs to no VRF and is not free
-  logic [NUM_POOLS-1:0] pages_balance;
-  logic [NUM_POOLS-1:0] live_within_owned;
-  logic [NUM_POOLS-1:0] charged_sum;
+  logic [POOLS-1:0] pages_balance;
+  logic [POOLS-1:0] live_within_owned;
+  logic [POOLS-1:0] charged_sum;
 
   always_comb begin
-    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
       longint owned;
       longint charged;
       longint usable;
+      longint lent;
       owned   = 0;
       charged = 0;
       for (int unsigned vrf = 0; vrf < MAX_VRF; vrf++) begin
         owned += longint'(alloc_regs_vrf_live[vrf][pool]);
         charged += longint'(alloc_regs_vrf_charged[vrf][pool]);
       end
-      usable = longint'(POOL_WORDS[pool]) - ((pool == 0) ? longint'(1 << PAGE_CLASS[0]) : 0);
-      pages_balance[pool] = (owned + longint'(alloc_regs_pool_free[pool])
-                             + (alloc_merge_lent[pool] ? longint'(1 << PAGE_CLASS[pool]) : 0) == usable);
-      live_within_owned[pool] = (longint'(alloc_regs_pool_live[pool])
-                                 <= owned + (alloc_merge_lent[pool] ? longint'(1 << PAGE_CLASS[pool]) : 0));
+      lent = alloc_merge_lent[pool] ? page_counts(pool) : 0;
+      usable = longint'(pool_pages(pool)) * page_counts(pool) - ((pool == 0) ? page_counts(0) : 0);
+      pages_balance[pool] = (owned + longint'(alloc_regs_pool_free[pool]) + lent == usable);
+      live_within_owned[pool] = (longint'(alloc_regs_pool_live[pool]) <=
+                                 (owned + lent) * longint'(page_words(pool)) / page_counts(pool));
       charged_sum[pool] = (charged == longint'(alloc_regs_pool_charged[pool]));
+    end
+  end
+
+  // ===========================================================================
+  // Limits
+  // ===========================================================================
+
+  // Minimum in pages and maximum in status counts of every VRF. The page
+  // quota gives both as fractions of every pool in 1/256 steps, written from
+  // the specification's formula.
+  localparam longint FRACTION_ONE = 256;
+
+  longint min_pages [MAX_VRF][POOLS];
+  longint max_counts[MAX_VRF][POOLS];
+
+  if (PAGE_QUOTA) begin : g_fraction_limits
+    always_comb begin
+      for (int unsigned vrf = 0; vrf < MAX_VRF; vrf++) begin
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          longint minimum;
+          longint maximum;
+          longint kept;
+          minimum = (longint'(cfg_pool_min[vrf]) > FRACTION_ONE) ? FRACTION_ONE : longint'(cfg_pool_min[vrf]);
+          maximum = (longint'(cfg_pool_max[vrf]) > FRACTION_ONE) ? FRACTION_ONE : longint'(cfg_pool_max[vrf]);
+          kept = (pool == 0) ? 2 : 1;
+          min_pages[vrf][pool] = (minimum * (longint'(pool_pages(pool)) - kept)) / FRACTION_ONE;
+          max_counts[vrf][pool] = (maximum * longint'(pool_pages(pool))) / FRACTION_ONE;
+        end
+      end
+    end
+  end else begin : g_word_limits
+    always_comb begin
+      for (int unsigned vrf = 0; vrf < MAX_VRF; vrf++) begin
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          min_pages[vrf][pool] = (longint'(cfg_pool_min[vrf][pool*WORDS_W+:WORDS_W]) + longint'(page_words(pool)) - 1) /
+              longint'(page_words(pool));
+          max_counts[vrf][pool] = longint'(cfg_pool_max[vrf][pool*WORDS_W+:WORDS_W]);
+        end
+      end
     end
   end
 
@@ -283,27 +369,43 @@ module chn_alloc_chk
   // Holds and the maximum
   // ===========================================================================
 
-  // The maximum in effect is the one the hold check read, a cycle after the
-  // request was taken
-  pool_pages_t             request_hold;
-  logic        [VRF_W-1:0] request_vrf;
-  pool_words_t             request_max;
-  logic                    request_max_take;
+  // The maximum in effect is the one the hold check read: the page quota
+  // reads it when the request is taken, the word quota a cycle later
+  logic   [CHARGE_LEN_W-1:0] request_len;
+  logic   [       VRF_W-1:0] request_vrf;
+  longint                    request_max [POOLS];
+  longint                    request_hold[POOLS];
+
+  // The hold of a length, from the specification's table
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      request_hold[pool] = 0;
+      if (pool == 0 && request_len >= 1 && request_len <= 5) begin
+        request_hold[pool] = longint'(1) << (6 - int'(request_len));
+      end else if (pool == 0 && request_len >= 6) begin
+        request_hold[pool] = 1;
+      end else if (pool != 0 && request_len > 16 && (int'(request_len) + 7) / 8 - 1 >= (pool + 3) / 2) begin
+        request_hold[pool] = 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_hold     <= '0;
-      request_vrf      <= '0;
-      request_max      <= '0;
-      request_max_take <= 1'b0;
+      request_len <= '0;
+      request_vrf <= '0;
+      request_max <= '{default: 0};
     end else begin
-      request_max_take <= charge_accept;
       if (charge_accept) begin
-        request_hold <= hold_pages(upd_alloc_charge_len);
-        request_vrf  <= upd_alloc_charge_vrf;
+        request_len <= upd_alloc_charge_len;
+        request_vrf <= upd_alloc_charge_vrf;
       end
-      if (request_max_take) begin
-        request_max <= cfg_pool_max[request_vrf];
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        if (PAGE_QUOTA && charge_accept) begin
+          request_max[pool] <= max_counts[upd_alloc_charge_vrf][pool];
+        end else if (!PAGE_QUOTA && charge_snapshot) begin
+          request_max[pool] <= max_counts[request_vrf][pool];
+        end
       end
     end
   end
@@ -317,29 +419,77 @@ module chn_alloc_chk
   always_comb begin
     grant_above_max    = 1'b0;
     release_above_held = 1'b0;
-    for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-      longint page_words;
-      page_words = longint'(1) << PAGE_CLASS[pool];
-      if (request_hold[pool] != '0 && int'(request_vrf) < NUM_VRF
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (request_hold[pool] != 0 && int'(request_vrf) < NUM_VRF
           && longint'(alloc_regs_vrf_live[request_vrf][pool]) + longint'(alloc_regs_vrf_charged[request_vrf][pool])
-             + longint'(request_hold[pool]) * page_words > longint'(request_max[pool])) begin
+             + request_hold[pool] * page_counts(
+              pool
+          ) > request_max[pool]) begin
         grant_above_max = 1'b1;
       end
       if (merge_alloc_release_valid && int'(merge_alloc_release_vrf) < NUM_VRF
-          && longint'(merge_alloc_release_pages[pool]) * page_words
-             > longint'(alloc_regs_vrf_charged[merge_alloc_release_vrf][pool])) begin
+          && longint'(merge_alloc_release_pages[pool]) * page_counts(
+              pool
+          ) > longint'(alloc_regs_vrf_charged[merge_alloc_release_vrf][pool])) begin
         release_above_held = 1'b1;
       end
+    end
+  end
+
+  // The code of a charge by the specification's rule, from the counts of the
+  // cycle in which the charge reads them. The word quota counts holds in the
+  // quota, the page quota answers an excess from holds with full.
+  status_e expected_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_code_q <= STS_OK;
+    end else if (charge_snapshot) begin
+      bit quota;
+      bit full;
+      quota = (int'(request_vrf) >= NUM_VRF);
+      full  = 1'b0;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        longint maximum;
+        longint owned;
+        longint held;
+        longint claims;
+        longint free_now;
+        if (request_hold[pool] == 0 || int'(request_vrf) >= NUM_VRF) continue;
+        maximum = PAGE_QUOTA ? request_max[pool] : max_counts[request_vrf][pool];
+        owned   = longint'(alloc_regs_vrf_live[request_vrf][pool]);
+        held    = longint'(alloc_regs_vrf_charged[request_vrf][pool]);
+        if (owned + (PAGE_QUOTA ? 0 : held) + request_hold[pool] * page_counts(pool) > maximum) begin
+          quota = 1'b1;
+        end
+        if (owned + held + request_hold[pool] * page_counts(pool) > maximum) begin
+          full = 1'b1;
+        end
+        claims = 0;
+        for (int unsigned vrf = 0; vrf < NUM_VRF; vrf++) begin
+          longint held_after;
+          longint unmet;
+          held_after = longint'(alloc_regs_vrf_charged[vrf][pool]) / page_counts(pool) +
+              ((vrf == int'(request_vrf)) ? request_hold[pool] : 0);
+          unmet = min_pages[vrf][pool] - longint'(alloc_regs_vrf_live[vrf][pool]) / page_counts(pool);
+          if (unmet < 0) unmet = 0;
+          claims += (held_after > unmet) ? held_after : unmet;
+        end
+        free_now = longint'(alloc_regs_pool_free[pool]) / page_counts(pool) +
+            ((PAGE_QUOTA && alloc_merge_lent[pool]) ? 1 : 0);
+        if (free_now < 1 + claims) full = 1'b1;
+      end
+      expected_code_q <= quota ? STS_QUOTA : (full ? STS_FULL : STS_OK);
     end
   end
 
   // Owned pages move by one page a cycle and held pages by at most one hold
   // and one refilled page up or one release and one taken page down, so a
   // count that wraps below zero shows as a jump
-  logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] live_last;
-  logic [MAX_VRF-1:0][NUM_POOLS-1:0][WORDS_W-1:0] charged_last;
-  logic                                           owned_wrapped;
-  logic                                           held_wrapped;
+  logic [MAX_VRF-1:0][POOLS-1:0][COUNT_W-1:0] live_last;
+  logic [MAX_VRF-1:0][POOLS-1:0][COUNT_W-1:0] charged_last;
+  logic                                       owned_wrapped;
+  logic                                       held_wrapped;
 
   always_ff @(posedge clk) begin
     live_last    <= alloc_regs_vrf_live;
@@ -350,18 +500,19 @@ module chn_alloc_chk
     owned_wrapped = 1'b0;
     held_wrapped  = 1'b0;
     for (int unsigned vrf = 0; vrf < MAX_VRF; vrf++) begin
-      for (int unsigned pool = 0; pool < NUM_POOLS; pool++) begin
-        longint page_words;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
         longint owned_step;
         longint held_step;
-        page_words = longint'(1) << PAGE_CLASS[pool];
         owned_step = longint'(alloc_regs_vrf_live[vrf][pool]) - longint'(live_last[vrf][pool]);
         held_step  = longint'(alloc_regs_vrf_charged[vrf][pool]) - longint'(charged_last[vrf][pool]);
-        if (owned_step != 0 && owned_step != page_words && owned_step != -page_words) begin
+        if (owned_step != 0 && owned_step != page_counts(pool) && owned_step != -page_counts(pool)) begin
           owned_wrapped = 1'b1;
         end
-        if (held_step > (longint'(MAX_HOLD) + 1) * page_words
-            || held_step < -(longint'(MAX_RELEASE) + 1) * page_words) begin
+        if (held_step > (longint'(MAX_HOLD) + 1) * page_counts(
+                pool
+            ) || held_step < -(longint'(MAX_RELEASE) + 1) * page_counts(
+                pool
+            )) begin
           held_wrapped = 1'b1;
         end
       end
@@ -399,21 +550,17 @@ module chn_alloc_chk
 
   // Handshakes
   a_req_hold :
-  assert property (merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
-      merge_alloc_req
-  ));
+  assert property (merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(request));
   a_free_hold :
-  assert property (merge_alloc_free_valid && !alloc_merge_free_ready |=> merge_alloc_free_valid && $stable(
-      merge_alloc_free
-  ));
+  assert property (merge_alloc_free_valid && !alloc_merge_free_ready |=> merge_alloc_free_valid && $stable(free));
   a_req_legal :
-  assert property (alloc_fire |-> merge_alloc_req.pool <= POOL_LF3
-                                && int'(merge_alloc_req.vrf) < NUM_VRF
-                                && int'(merge_alloc_req.size_class) <= PAGE_CLASS[merge_alloc_req.pool]);
+  assert property (alloc_fire |-> int'(request.pool) < POOLS
+                                && int'(request.vrf) < NUM_VRF
+                                && request.size_class <= POOL_CLASS[request.pool]);
   a_free_legal :
-  assert property (free_fire |-> merge_alloc_free.pool <= POOL_LF3
-                                 && int'(merge_alloc_free.vrf) < NUM_VRF
-                                 && int'(merge_alloc_free.size_class) <= PAGE_CLASS[merge_alloc_free.pool]);
+  assert property (free_fire |-> int'(free.pool) < POOLS
+                                 && int'(free.vrf) < NUM_VRF
+                                 && free.size_class <= POOL_CLASS[free.pool]);
   a_rsp_requested :
   assert property (alloc_merge_rsp_valid |-> outstanding == 1);
   a_one_outstanding :
@@ -439,9 +586,9 @@ module chn_alloc_chk
   a_free_owned :
   assert property (free_fire |-> !free_unowned);
   a_reclaim_delay :
-  assert property (reclaim_pop |-> reclaim_age >= AGE_W'(RECLAIM_DELAY) && !reclaim_early);
+  assert property (reclaim_pop |-> reclaim_age >= AGE_W'(RECLAIM_CYCLES) && !reclaim_early);
   a_reclaim_full :
-  assert property (reclaim_count == COUNT_W'(RECLAIM_DEPTH) |-> !alloc_merge_free_ready);
+  assert property (reclaim_count == RECLAIM_COUNT_W'(RECLAIM_DEPTH) |-> !alloc_merge_free_ready);
 
   // Charges
   logic charge_open;
@@ -468,6 +615,8 @@ module chn_alloc_chk
   assert property (merge_alloc_release_valid |-> int'(merge_alloc_release_vrf) < NUM_VRF);
   a_charge_vrf :
   assert property (upd_alloc_charge_valid |-> int'(upd_alloc_charge_vrf) < NUM_VRF);
+  a_charge_rule :
+  assert property (alloc_upd_charge_done |-> alloc_upd_charge_code == expected_code_q);
 
   // No grant above the maximum in effect, no count below zero
   a_grant_within_max :
@@ -499,8 +648,8 @@ module chn_alloc_chk
   always_comb begin
     max_below_live = 1'b0;
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
-      for (int pool = 0; pool < NUM_POOLS; pool++) begin
-        max_below_live |= cfg_pool_max[vrf][pool] < alloc_regs_vrf_live[vrf][pool];
+      for (int pool = 0; pool < POOLS; pool++) begin
+        max_below_live |= max_counts[vrf][pool] < longint'(alloc_regs_vrf_live[vrf][pool]);
       end
     end
   end

@@ -1,5 +1,3 @@
 rtl/chk/chn_lpm6_update_chk.sv
 rtl/chk/chn_lpm6_delta_chk.sv
-rtl/chk/chn_lpm6_alloc_chk.sv
 rtl/chk/chn_lpm6_update_bind.sv
-rtl/chk/chn_lpm6_alloc_bind.sv

@@ -373,42 +373,99 @@ module chn_lpm6_top
   // Allocator
   // ===========================================================================
 
-  chn_lpm6_alloc #(
-      .NUM_VRF   (NUM_VRF),
-      .POOL_SHIFT(POOL_SHIFT)
+  // Pool layout, LF1 first
+  function automatic logic [L6_NUM_POOLS-1:0][31:0] alloc_pool_words();
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      alloc_pool_words[pool] = 32'(l6_pool_words(pool, POOL_SHIFT));
+    end
+  endfunction
+
+  function automatic logic [L6_NUM_POOLS-1:0][chn_pkg::CLASS_W-1:0] alloc_pool_class();
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      alloc_pool_class[pool] = l6_pool_top(pool);
+    end
+  endfunction
+
+  localparam logic [L6_NUM_POOLS-1:0][31:0] ALLOC_POOL_WORDS = alloc_pool_words();
+  localparam logic [L6_NUM_POOLS-1:0][chn_pkg::CLASS_W-1:0] ALLOC_POOL_CLASS = alloc_pool_class();
+
+  // Counts of every pool in pages, for the pool query
+  logic [chn_pkg::MAX_VRF-1:0][    L6_NUM_POOLS-1:0][L6_PAGES_W-1:0] alloc_query_vrf_owned;
+  logic [chn_pkg::MAX_VRF-1:0][    L6_NUM_POOLS-1:0][L6_PAGES_W-1:0] alloc_query_vrf_held;
+  logic [    L6_NUM_POOLS-1:0][      L6_PAGES_W-1:0]                 alloc_query_pool_free;
+
+  // The IPv6 registers report no live words and no pool sums of the holds
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    L6_NUM_POOLS-1:0][chn_pkg::WORDS_W-1:0]                 alloc_pool_live;
+  logic [    L6_NUM_POOLS-1:0][      L6_PAGES_W-1:0]                 alloc_pool_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  chn_alloc #(
+      .NUM_VRF       (NUM_VRF),
+      .POOLS         (L6_NUM_POOLS),
+      .POOL_WORDS    (ALLOC_POOL_WORDS),
+      .POOL_CLASS    (ALLOC_POOL_CLASS),
+      .POOL_SEL_W    (L6_POOL_ID_W),
+      .RECLAIM_CYCLES(L6_RECLAIM_DELAY),
+      .PAGE_QUOTA    (1'b1),
+      .CHARGE_LEN_W  (L6_LEN_W),
+      .HOLD_PAGES_W  (L6_HOLD_W),
+      .PAGES_W       (L6_PAGES_W),
+      .limit_t       (logic [L6_FRAC_W-1:0]),
+      .request_t     (l6_alloc_req_t),
+      .free_t        (l6_free_req_t)
   ) u_alloc (
-      .clk                        (clk),
-      .rst_n                      (rst_n_sync),
-      .init_done                  (alloc_init_done),
-      .cfg                        (cfg),
-      .upd_alloc_charge_valid     (upd_alloc_charge_valid),
-      .upd_alloc_charge_vrf       (upd_alloc_charge_vrf),
-      .upd_alloc_charge_len       (upd_alloc_charge_len),
-      .alloc_upd_charge_done      (alloc_upd_charge_done),
-      .alloc_upd_charge_code      (alloc_upd_charge_code),
-      .merge_alloc_release_valid  (merge_alloc_release_valid),
-      .merge_alloc_release_vrf    (merge_alloc_release_vrf),
-      .merge_alloc_release_pages  (merge_alloc_release_pages),
-      .merge_alloc_req_valid      (merge_alloc_req_valid),
-      .alloc_merge_req_ready      (alloc_merge_req_ready),
-      .merge_alloc_req            (merge_alloc_req),
-      .alloc_merge_rsp_valid      (alloc_merge_rsp_valid),
-      .alloc_merge_rsp_addr       (alloc_merge_rsp_addr),
-      .alloc_merge_rsp_page       (alloc_merge_rsp_page),
-      .alloc_merge_rsp_lent       (alloc_merge_rsp_lent),
-      .alloc_merge_lent           (alloc_merge_lent),
-      .alloc_merge_quiet          (alloc_merge_quiet),
-      .merge_alloc_credit_valid   (merge_alloc_credit_valid),
-      .merge_alloc_credit_vrf     (merge_alloc_credit_vrf),
-      .alloc_merge_credit         (alloc_merge_credit),
-      .merge_alloc_free_valid     (merge_alloc_free_valid),
-      .alloc_merge_free_ready     (alloc_merge_free_ready),
-      .merge_alloc_free           (merge_alloc_free),
-      .regs_alloc_query_pool      (regs_alloc_query_pool),
-      .regs_alloc_query_vrf       (regs_alloc_query_vrf),
-      .alloc_regs_pool_free_pages (alloc_regs_pool_free_pages),
-      .alloc_regs_pool_owned_pages(alloc_regs_pool_owned_pages),
-      .alloc_regs_pool_held_pages (alloc_regs_pool_held_pages)
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .init_done                (alloc_init_done),
+      .cfg_pool_min             (cfg.vrf_min),
+      .cfg_pool_max             (cfg.vrf_max),
+      .upd_alloc_charge_valid   (upd_alloc_charge_valid),
+      .upd_alloc_charge_vrf     (upd_alloc_charge_vrf),
+      .upd_alloc_charge_len     (upd_alloc_charge_len),
+      .alloc_upd_charge_done    (alloc_upd_charge_done),
+      .alloc_upd_charge_code    (alloc_upd_charge_code),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .alloc_merge_credit       (alloc_merge_credit),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (alloc_merge_free_ready),
+      .merge_alloc_free         (merge_alloc_free),
+      .alloc_regs_vrf_live      (alloc_query_vrf_owned),
+      .alloc_regs_vrf_charged   (alloc_query_vrf_held),
+      .alloc_regs_pool_free     (alloc_query_pool_free),
+      .alloc_regs_pool_live     (alloc_pool_live),
+      .alloc_regs_pool_charged  (alloc_pool_held)
+  );
+
+  chn_alloc_query #(
+      .NUM_VRF   (NUM_VRF),
+      .POOLS     (L6_NUM_POOLS),
+      .POOL_SEL_W(L6_POOL_ID_W),
+      .COUNT_W   (L6_PAGES_W)
+  ) u_alloc_query (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .vrf_owned  (alloc_query_vrf_owned),
+      .vrf_held   (alloc_query_vrf_held),
+      .pool_free  (alloc_query_pool_free),
+      .query_pool (regs_alloc_query_pool),
+      .query_vrf  (regs_alloc_query_vrf),
+      .query_free (alloc_regs_pool_free_pages),
+      .query_owned(alloc_regs_pool_owned_pages),
+      .query_held (alloc_regs_pool_held_pages)
   );
 
   // ===========================================================================

@@ -7,6 +7,7 @@ rtl/lpm6/chn_lpm6_delta_match.sv
 rtl/lpm6/chn_lpm6_delta_offer.sv
 rtl/lpm6/chn_lpm6_delta_buf.sv
 rtl/alloc/chn_alloc_pool.sv
-rtl/lpm6/chn_lpm6_alloc_reclaim.sv
-rtl/lpm6/chn_lpm6_alloc_charge.sv
-rtl/lpm6/chn_lpm6_alloc.sv
+rtl/alloc/chn_alloc_reclaim.sv
+rtl/alloc/chn_alloc_charge.sv
+rtl/alloc/chn_alloc.sv
+rtl/alloc/chn_alloc_query.sv

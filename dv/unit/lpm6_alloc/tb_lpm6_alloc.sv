@@ -61,42 +61,88 @@ module tb
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  chn_lpm6_alloc #(
-      .NUM_VRF   (NUM_VRF),
-      .POOL_SHIFT(POOL_SHIFT)
+  function automatic logic [POOLS-1:0][31:0] pool_words_of();
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      pool_words_of[pool] = 32'(l6_pool_words(pool, POOL_SHIFT));
+    end
+  endfunction
+
+  function automatic logic [POOLS-1:0][CLASS_W-1:0] pool_class_of();
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      pool_class_of[pool] = l6_pool_top(pool);
+    end
+  endfunction
+
+  logic [MAX_VRF-1:0][     POOLS-1:0][L6_PAGES_W-1:0] vrf_owned_pages;
+  logic [MAX_VRF-1:0][     POOLS-1:0][L6_PAGES_W-1:0] vrf_held_pages;
+  logic [  POOLS-1:0][L6_PAGES_W-1:0]                 pool_free_pages;
+
+  chn_alloc #(
+      .NUM_VRF       (NUM_VRF),
+      .POOLS         (POOLS),
+      .POOL_WORDS    (pool_words_of()),
+      .POOL_CLASS    (pool_class_of()),
+      .POOL_SEL_W    (L6_POOL_ID_W),
+      .RECLAIM_CYCLES(L6_RECLAIM_DELAY),
+      .PAGE_QUOTA    (1'b1),
+      .CHARGE_LEN_W  (L6_LEN_W),
+      .HOLD_PAGES_W  (L6_HOLD_W),
+      .PAGES_W       (L6_PAGES_W),
+      .limit_t       (logic [L6_FRAC_W-1:0]),
+      .request_t     (l6_alloc_req_t),
+      .free_t        (l6_free_req_t)
   ) u_dut (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .init_done                  (init_done),
-      .cfg                        (cfg),
-      .upd_alloc_charge_valid     (upd_alloc_charge_valid),
-      .upd_alloc_charge_vrf       (upd_alloc_charge_vrf),
-      .upd_alloc_charge_len       (upd_alloc_charge_len),
-      .alloc_upd_charge_done      (alloc_upd_charge_done),
-      .alloc_upd_charge_code      (alloc_upd_charge_code),
-      .merge_alloc_release_valid  (merge_alloc_release_valid),
-      .merge_alloc_release_vrf    (merge_alloc_release_vrf),
-      .merge_alloc_release_pages  (merge_alloc_release_pages),
-      .merge_alloc_req_valid      (merge_alloc_req_valid),
-      .alloc_merge_req_ready      (alloc_merge_req_ready),
-      .merge_alloc_req            (merge_alloc_req),
-      .alloc_merge_rsp_valid      (alloc_merge_rsp_valid),
-      .alloc_merge_rsp_addr       (alloc_merge_rsp_addr),
-      .alloc_merge_rsp_page       (alloc_merge_rsp_page),
-      .alloc_merge_rsp_lent       (alloc_merge_rsp_lent),
-      .alloc_merge_lent           (alloc_merge_lent),
-      .alloc_merge_quiet          (alloc_merge_quiet),
-      .merge_alloc_credit_valid   (merge_alloc_credit_valid),
-      .merge_alloc_credit_vrf     (merge_alloc_credit_vrf),
-      .alloc_merge_credit         (alloc_merge_credit),
-      .merge_alloc_free_valid     (merge_alloc_free_valid),
-      .alloc_merge_free_ready     (alloc_merge_free_ready),
-      .merge_alloc_free           (merge_alloc_free),
-      .regs_alloc_query_pool      (regs_alloc_query_pool),
-      .regs_alloc_query_vrf       (regs_alloc_query_vrf),
-      .alloc_regs_pool_free_pages (alloc_regs_pool_free_pages),
-      .alloc_regs_pool_owned_pages(alloc_regs_pool_owned_pages),
-      .alloc_regs_pool_held_pages (alloc_regs_pool_held_pages)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .init_done                (init_done),
+      .cfg_pool_min             (cfg.vrf_min),
+      .cfg_pool_max             (cfg.vrf_max),
+      .upd_alloc_charge_valid   (upd_alloc_charge_valid),
+      .upd_alloc_charge_vrf     (upd_alloc_charge_vrf),
+      .upd_alloc_charge_len     (upd_alloc_charge_len),
+      .alloc_upd_charge_done    (alloc_upd_charge_done),
+      .alloc_upd_charge_code    (alloc_upd_charge_code),
+      .merge_alloc_release_valid(merge_alloc_release_valid),
+      .merge_alloc_release_vrf  (merge_alloc_release_vrf),
+      .merge_alloc_release_pages(merge_alloc_release_pages),
+      .merge_alloc_req_valid    (merge_alloc_req_valid),
+      .alloc_merge_req_ready    (alloc_merge_req_ready),
+      .merge_alloc_req          (merge_alloc_req),
+      .alloc_merge_rsp_valid    (alloc_merge_rsp_valid),
+      .alloc_merge_rsp_addr     (alloc_merge_rsp_addr),
+      .alloc_merge_rsp_page     (alloc_merge_rsp_page),
+      .alloc_merge_rsp_lent     (alloc_merge_rsp_lent),
+      .alloc_merge_lent         (alloc_merge_lent),
+      .alloc_merge_quiet        (alloc_merge_quiet),
+      .merge_alloc_credit_valid (merge_alloc_credit_valid),
+      .merge_alloc_credit_vrf   (merge_alloc_credit_vrf),
+      .alloc_merge_credit       (alloc_merge_credit),
+      .merge_alloc_free_valid   (merge_alloc_free_valid),
+      .alloc_merge_free_ready   (alloc_merge_free_ready),
+      .merge_alloc_free         (merge_alloc_free),
+      .alloc_regs_vrf_live      (vrf_owned_pages),
+      .alloc_regs_vrf_charged   (vrf_held_pages),
+      .alloc_regs_pool_free     (pool_free_pages),
+      .alloc_regs_pool_live     (),
+      .alloc_regs_pool_charged  ()
+  );
+
+  chn_alloc_query #(
+      .NUM_VRF   (NUM_VRF),
+      .POOLS     (POOLS),
+      .POOL_SEL_W(L6_POOL_ID_W),
+      .COUNT_W   (L6_PAGES_W)
+  ) u_query (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .vrf_owned  (vrf_owned_pages),
+      .vrf_held   (vrf_held_pages),
+      .pool_free  (pool_free_pages),
+      .query_pool (regs_alloc_query_pool),
+      .query_vrf  (regs_alloc_query_vrf),
+      .query_free (alloc_regs_pool_free_pages),
+      .query_owned(alloc_regs_pool_owned_pages),
+      .query_held (alloc_regs_pool_held_pages)
   );
 
   // ===========================================================================
