@@ -31,7 +31,7 @@ Specification.
    ``chn_lpm6_upd_proc``         validation, per-VRF queues, decisions, status
    ``chn_lpm6_delta_buf``        256 entries, commit, fallback rewrite, match
    ``chn_lpm6_merge``            walk, build, commit and covers copy-on-write
-   ``chn_lpm6_alloc``            29 paged buddy pools, holds, quota, reclaim
+   ``chn_alloc``                 29 paged buddy pools, holds, quota, reclaim
    ``chn_lpm6_regs``             APB4 registers and counters
    ============================  ==================================================
 
@@ -39,7 +39,10 @@ The units that the IPv4 engine's types do not tie to 32-bit addresses are
 shared with it as they are: the port queue, the deficit share and the arbiter
 of the front end, the FIFO, the RAM wrapper, the reset synchronizer, the
 delay line, the counter, the popcount, the delta buffer's free-entry search
-and the allocator pool. The other units are written for the IPv6 engine, and
+and the allocator pool. The allocator (``chn_alloc`` with its charge and
+reclaim units) is shared through parameters for the pool count and layout,
+the request types and the widths, and its ``PAGE_QUOTA`` parameter selects
+the IPv6 quota rule. The other units are written for the IPv6 engine, and
 take the IPv4 units' protocols unchanged.
 
 2. Lookup Pipeline
@@ -369,14 +372,16 @@ All of them sit in ``rtl/lpm6`` and are named in ``rtl/lpm6/files_update.f``.
      - round robin offer to the merge engine, rounds between long-entry steps
    * - ``chn_lpm6_delta_pkg``
      - entry key, thermometer prefix mask, match timing constants
-   * - ``chn_lpm6_alloc``
+   * - ``chn_alloc``
      - 29 ``chn_alloc_pool`` instances, request and free routing, reclaim
-       queue, pool query
-   * - ``chn_lpm6_alloc_charge``
+       queue, page counts of every pool and VRF
+   * - ``chn_alloc_charge``
      - 7-stage hold check with the fraction quota and the full rule, held
        page counts
-   * - ``chn_lpm6_alloc_reclaim``
+   * - ``chn_alloc_reclaim``
      - 8-deep queue that holds each free for L + 8 = 118 cycles
+   * - ``chn_alloc_query``
+     - pool and VRF select of the page counts for the registers
 
 ``chn_delta_find`` and ``chn_delta_pkg`` of the IPv4 engine and
 ``chn_alloc_pool`` are instantiated unchanged. The IPv4 units below were
@@ -401,12 +406,6 @@ type parameter.
    * - ``chn_delta_offer``
      - ``chn_lpm6_delta_offer``
      - entry type and the long-entry test
-   * - ``chn_alloc_reclaim``
-     - ``chn_lpm6_alloc_reclaim``
-     - free request type (5-bit pool number)
-   * - ``chn_alloc_charge``
-     - ``chn_lpm6_alloc_charge``
-     - pool count, hold table, limits as fractions in pages
 
 3.2 Command Intake
 ------------------
@@ -523,8 +522,10 @@ runs the rounds of short entries between the group steps of a long entry
 3.5.1 Pools and routing
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each pool is a ``chn_alloc_pool`` with the geometry of ``l6_pool_words`` and
-``l6_pool_top`` at the build's ``POOL_SHIFT``. LF1 keeps its first page out
+The top level instances ``chn_alloc`` with ``PAGE_QUOTA`` set, the IPv6
+request and free types, and the pool sizes and page classes of
+``l6_pool_words`` and ``l6_pool_top`` at the build's ``POOL_SHIFT``. Each pool
+is a ``chn_alloc_pool`` with that geometry. LF1 keeps its first page out
 for the shared empty segment. One allocation is in flight at a time, routed by
 its pool number, and the frees leave the reclaim queue in order, each to its
 own pool when that pool is idle. A free naming a pool above 28 is dropped so
@@ -539,9 +540,11 @@ in the full one, which was not simulated.
 Every pool holds a power of two of pages, so the maximum in pages is a shift
 of the 9-bit fraction, and the minimum, taken over the pool less one page (two
 in LF1), is a shift less one or two times the fraction, with no multiplier.
-The charge pipeline keeps the seven stages of the IPv4 check. Stage 1
-registers the hold from ``l6_hold_pages`` and the requester's maximum
-fraction. Stage 2 takes one snapshot of owned, free and held pages, adds a lent
+The charge pipeline is the seven stages of the IPv4 check, with the page
+quota selected by ``PAGE_QUOTA``. The hold table of both engines has the same
+form over the pool layout (LF1 first, then the chunk and leaf pools of each
+stage), so it is written once over the pool count. Stage 1 registers the hold
+and the requester's maximum fraction. Stage 2 takes one snapshot of owned, free and held pages, adds a lent
 reserve page back to the free count, and turns every VRF's minimum and the
 requester's maximum into pages, both rounded down. Stage 3 forms the unmet
 minimums and the requester's owned pages with and without its held pages,
@@ -554,7 +557,9 @@ the next request reads them.
 3.5.3 Pool query
 ~~~~~~~~~~~~~~~~
 
-The register file selects a pool and a VRF. The first register stage selects
+With the page quota, ``chn_alloc`` reports every VRF's owned and held pages
+and every pool's free pages, and ``chn_alloc_query`` answers the register
+file. The register file selects a pool and a VRF. The first register stage selects
 the pool for the free count and every VRF's owned and held counts, and the
 second selects the VRF, so the read data is valid two cycles after the select
 changes.
@@ -563,16 +568,19 @@ changes.
 ------------
 
 The checkers are bound modules in ``rtl/chk``, listed in
-``rtl/chk/lpm6_update_chk.f``. ``chn_lpm6_update_chk`` covers the status
+``rtl/chk/lpm6_update_chk.f`` and, for the allocator, ``rtl/chk/alloc_chk.f``. ``chn_lpm6_update_chk`` covers the status
 stream, queue room, the single open decision and charge, and commits only
 after an ok status. ``chn_lpm6_delta_chk`` covers one visible entry per key,
 the reservation counters against the entry states, entries owned by present
 VRFs only, the lock target, the offer (pending, unlocked, stable, no frozen
 twin), retirement of taken entries only, the decision latency and the round
-rules. ``chn_lpm6_alloc_chk`` covers the request and free handshakes, legal
-pools and classes, one allocation in flight, the reclaim queue, the charge
+rules. The allocator checker ``chn_alloc_chk`` is the IPv4 engine's, bound
+to every ``chn_alloc`` with that instance's parameters. It covers the request
+and free handshakes, legal pools and classes, one allocation in flight and its
+wait, the ownership of every handed-out block, the reclaim queue, the charge
 answer and its bound, no grant above the VRF's maximum sampled with the
-request, no release above the hold, and the page balance of every pool.
+request, no release above the hold, no count below zero, and the page balance
+of every pool. ``chn_alloc_pool_chk`` is bound to every pool.
 
 The delta buffer checker counts the reserved and shared entries from the
 entries' flags and asserts that no add or modify takes a VRF's eighth
@@ -607,7 +615,7 @@ their checkers bound. Their results are listed below.
        under holds, frees after reclaim, releases, reserve loans and pool
        queries, with limits changed every 60 operations. Its reference counts
        pages and applies the quota and full formulas.
-     - passes, about 3 s of CPU
+     - passes, about 5 s of CPU
 
 3.8 Known Limits
 ----------------
