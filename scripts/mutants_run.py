@@ -7,9 +7,12 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
 import threading
+import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -20,6 +23,8 @@ SUMMARY_LINE = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 MAX_WAIVED = 2
 # Test column of a row proved equivalent by its job, followed by the test it survives
 PROVED = "equiv:"
+# Processor seconds of the row that this thread runs
+SPENT = threading.local()
 
 
 def read_table(path):
@@ -38,13 +43,35 @@ def read_waivers(path):
     return waivers
 
 
+def run_timed(command, timeout=None, environment=None, folder=None):
+    # Exit code (None on a time-out) and output of the command, whose user and
+    # system seconds, with those of all that it waited for, go to the row's sum
+    with tempfile.TemporaryFile(mode="w+") as output:
+        process = subprocess.Popen(
+            command, stdout=output, stderr=subprocess.STDOUT, text=True, env=environment, cwd=folder, start_new_session=True
+        )
+        deadline = None if timeout is None else time.monotonic() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if deadline is not None and time.monotonic() > deadline:
+                # The whole group goes, so no simulator is left running
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                code = None
+                break
+            time.sleep(0.2)
+        process.returncode = -1 if code is None else code
+        SPENT.seconds = getattr(SPENT, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
+        output.seek(0)
+        return code, output.read()
+
+
 def make(tree, *targets, timeout=None, environment=None):
-    command = ["make", "--no-print-directory", "-C", str(tree), *targets]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, env=environment)
-    except subprocess.TimeoutExpired:
-        return None, ""
-    return result.returncode, result.stdout + result.stderr
+    code, output = run_timed(["make", "--no-print-directory", "-C", str(tree), *targets], timeout, environment)
+    return code, output if code is not None else ""
 
 
 def copy_tree(tree):
@@ -172,21 +199,20 @@ def run_proof(tree, row, timeout, jobs):
     resolved = tree / f"mutant_{row['id']}.eqy"
     resolved.write_text(text)
     command = ["eqy", "-j", str(jobs), "-f", str(resolved), "-d", str(tree / "equiv")]
-    try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, cwd=tree)
-    except subprocess.TimeoutExpired:
+    code, output = run_timed(command, timeout, folder=tree)
+    if code is None:
         return "timeout", ""
-    output = result.stdout + result.stderr
     # The checker leaves a file named after its verdict in its work folder
-    if result.returncode == 0 and (tree / "equiv" / "PASS").is_file():
+    if code == 0 and (tree / "equiv" / "PASS").is_file():
         return "equivalent", output
     return "not-proved", output
 
 
 def run_test(tree, row, test, timeout, proofs):
-    # A row of the table proves in its own job slot, the proof option on every core
+    # A row of the table proves in its own job slot, the proof option on the
+    # cores it names, else on every core
     if test == "equiv" or proofs:
-        return run_proof(tree, row, timeout, (os.cpu_count() or 1) if proofs else 1)
+        return run_proof(tree, row, timeout, proofs or 1)
     # A row whose proof takes too long for every run names the test it survives.
     # Its proof runs with the proof option, and here the test must still let it
     # live, else the proof no longer holds for the RTL.
@@ -206,8 +232,9 @@ def run_row(row, work, timeout, proofs, tries=None):
     # With tries, the tests run in the order given until one catches the mutant
     tree = work / row["id"]
     copy_tree(tree)
+    SPENT.seconds = 0.0
     if not apply(tree, row):
-        return row, "line-gone", row["test"]
+        return row, "line-gone", row["test"], 0.0
     outputs = []
     for test in tries or [row["test"]]:
         status, output = run_test(tree, row, test, timeout, proofs)
@@ -217,7 +244,7 @@ def run_row(row, work, timeout, proofs, tries=None):
     (work / f"{row['id']}.log").write_text("\n".join(outputs))
     if status in ("killed", "survived", "equivalent"):
         shutil.rmtree(tree)
-    return row, status, test
+    return row, status, test, SPENT.seconds
 
 
 class Slots:
@@ -262,6 +289,20 @@ def cost(row):
     return 2 if test == "unit.merge" else 3
 
 
+def block_of(row):
+    # The engine whose test the row names; a row proved by its job alone
+    # counts for the build whose file list the job reads
+    test = row["test"].removeprefix(PROVED).removeprefix("unit.")
+    if test == "equiv":
+        job = Path("dv/mutants/equiv") / f"{row['id']}.eqy"
+        lists = re.findall(r"_FILES\(rtl/(\w+)\.f\)", job.read_text()) if job.is_file() else []
+        test = lists[0] if lists else Path(row["file"]).parts[1]
+    for block in ("lpm6", "ecmp"):
+        if test.startswith(block):
+            return block
+    return "lpm"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, required=True)
@@ -271,7 +312,14 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds for one test")
     parser.add_argument("--units", nargs="*", help="only rows in rtl/<unit>/")
     parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--proofs", action="store_true", help="run each row's equivalence job in place of its test")
+    parser.add_argument(
+        "--proofs",
+        nargs="?",
+        type=int,
+        const=os.cpu_count() or 1,
+        default=0,
+        help="run each row's equivalence job in place of its test, on this many cores",
+    )
     parser.add_argument("--tries", nargs="*", help="in place of each row's test, these in turn until one catches it")
     args = parser.parse_args()
 
@@ -301,16 +349,20 @@ def main():
     outcomes = [finished[row["id"]] for row in rows]
 
     counts = {}
+    blocks = {}
     failures = 0
-    report = ["\t".join(["id", "file", "line", "test", "status"])]
-    for row, status, test in outcomes:
+    report = ["\t".join(["id", "block", "file", "line", "test", "status", "cpu_s"])]
+    for row, status, test, seconds in outcomes:
         if status == "survived" and row["id"] in waivers:
             status = f"waived: {waivers[row['id']]}"
         elif status not in ("killed", "equivalent"):
             failures += 1
-        counts[status.split(":")[0]] = counts.get(status.split(":")[0], 0) + 1
-        report.append("\t".join([row["id"], row["file"], row["line"], test, status]))
-        print(f"{row['id']:>3} {status.split(':')[0]:<10} {test:<24} {row['file']}:{row['line']}")
+        outcome = status.split(":")[0]
+        block = block_of(row)
+        counts[outcome] = counts.get(outcome, 0) + 1
+        blocks.setdefault(block, {})[outcome] = blocks.get(block, {}).get(outcome, 0) + 1
+        report.append("\t".join([row["id"], block, row["file"], row["line"], test, status, f"{seconds:.1f}"]))
+        print(f"{row['id']:>3} {block:<5} {outcome:<10} {seconds:>7.1f} s  {test:<28} {row['file']}:{row['line']}")
     (args.work / "report.tsv").write_text("\n".join(report) + "\n")
 
     # The limit holds for the whole table, whichever rows ran
@@ -318,7 +370,10 @@ def main():
     if len(waived) > MAX_WAIVED:
         print(f"mutants_run: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
         failures += 1
+    for block, tally in sorted(blocks.items()):
+        print(f"{block}: {sum(tally.values())} rows, " + ", ".join(f"{count} {status}" for status, count in sorted(tally.items())))
     print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
+    print(f"processor time of the runs: {sum(outcome[3] for outcome in outcomes):.0f} s user and system")
     return 1 if failures else 0
 
 
