@@ -25,6 +25,8 @@ MAX_WAIVED = 2
 PROVED = "equiv:"
 # Processor seconds of the row that this thread runs
 SPENT = threading.local()
+# Process groups of the runs under way, ended with the runner
+RUNNING = set()
 
 
 def read_table(path):
@@ -50,6 +52,7 @@ def run_timed(command, timeout=None, environment=None, folder=None):
         process = subprocess.Popen(
             command, stdout=output, stderr=subprocess.STDOUT, text=True, env=environment, cwd=folder, start_new_session=True
         )
+        RUNNING.add(process.pid)
         deadline = None if timeout is None else time.monotonic() + timeout
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
@@ -57,12 +60,15 @@ def run_timed(command, timeout=None, environment=None, folder=None):
                 code = os.waitstatus_to_exitcode(status)
                 break
             if deadline is not None and time.monotonic() > deadline:
-                # The whole group goes, so no simulator is left running
-                os.killpg(process.pid, signal.SIGKILL)
+                # The whole group goes, so no simulator is left running. A
+                # term signal first lets the equivalence checker end the runs
+                # that it started in groups of their own.
+                end_groups([process.pid])
                 _, _, usage = os.wait4(process.pid, 0)
                 code = None
                 break
             time.sleep(0.2)
+        RUNNING.discard(process.pid)
         process.returncode = -1 if code is None else code
         SPENT.seconds = getattr(SPENT, "seconds", 0.0) + usage.ru_utime + usage.ru_stime
         output.seek(0)
@@ -247,6 +253,24 @@ def run_row(row, work, timeout, proofs, tries=None):
     return row, status, test, SPENT.seconds
 
 
+def end_groups(groups, grace=5):
+    for kind in (signal.SIGTERM, signal.SIGKILL):
+        for group in groups:
+            try:
+                os.killpg(group, kind)
+            except ProcessLookupError:
+                pass
+        if kind == signal.SIGTERM:
+            time.sleep(grace)
+
+
+def stop(number, frame):
+    # Each run has a session of its own, so a signal to the runner's group
+    # does not reach it
+    end_groups(list(RUNNING))
+    os._exit(128 + number)
+
+
 class Slots:
     """Job slots: those of the calling make's jobserver, or as many as the jobs given."""
 
@@ -335,6 +359,8 @@ def main():
     args.work.mkdir(parents=True, exist_ok=True)
 
     slots = Slots()
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, stop)
 
     def run_in_slot(row):
         token = slots.take()
