@@ -494,6 +494,139 @@ gate-ecmp:
 include tools/capacity.mk
 
 # -----------------------------------------------------------------------------
+# Shared units against their IPv4 originals, outside CI
+# -----------------------------------------------------------------------------
+
+# A unit that the IPv4 and IPv6 engines share keeps the name and file of its
+# IPv4 copy, and its default parameters and types are the IPv4 ones. Each
+# unit in EQUIV_UNITS is proven equal to the module that it replaced, in one
+# job for each parameter set that the IPv4 builds give it. The replaced
+# module is read from the base revision with that revision's package and
+# sub-units, and synthesized as the layout's netlist is. The new RTL is the
+# reference. Jobs are compared from reset, as the chain's unit jobs are, and
+# macros at their pins. Where the new RTL holds a macro one or more levels of
+# hierarchy deeper (inside the trie RAM unit, say), the copy of the netlist
+# takes the reference's name for it, because the checker pairs macros by
+# name. Each job writes its verdict and wall time to
+# JOB/result.txt, equiv/summary.txt gathers them, and a job that ends in
+# anything but a proof fails the target. A unit in EQUIV_CHANGED changed its
+# IPv4 behaviour on purpose, for the reason given in EQUIV_REASON_<unit>. Its
+# jobs are run and their verdicts listed, but only a job that gives no verdict
+# fails. A unit in EQUIV_UNRESET has no reset of its own and is compared after
+# it settles from power-up, as in the chain.
+
+# Last revision before the IPv4 and IPv6 units were shared
+EQUIV_BASE := e4674ff
+
+EQUIV_DIR     := $(abspath $(BUILD)/equiv)
+EQUIV_FILES   := rtl/lpm4.f
+EQUIV_UNITS   := chn_l1_stage chn_chunk_stage chn_resolve
+EQUIV_CHANGED :=
+EQUIV_UNRESET :=
+EQUIV_BUDGET  := 1200
+EQUIV_THREADS := 2
+
+# Parameter sets of each unit. Those named full take the sizes of
+# chn_lpm_core, and those named reduced the sizes of REDUCED_PARAMS.
+reduced_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(REDUCED_PARAMS)))
+
+EQUIV_SETS_chn_l1_stage                     := full reduced
+EQUIV_PARAMS_chn_l1_stage.full              :=
+EQUIV_PARAMS_chn_l1_stage.reduced           := $(filter NUM_VRF=% LF1_WORDS=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_chunk_stage                  := level2 level3 level2_reduced level3_reduced
+EQUIV_PARAMS_chn_chunk_stage.level2         := LEVEL=2 CHUNK_WORDS=16384 LEAF_WORDS=32768
+EQUIV_PARAMS_chn_chunk_stage.level3         := LEVEL=3 CHUNK_WORDS=16384 LEAF_WORDS=16384
+EQUIV_PARAMS_chn_chunk_stage.level2_reduced := LEVEL=2 CHUNK_WORDS=$(call reduced_value,C2_WORDS) \
+                                               LEAF_WORDS=$(call reduced_value,LF2_WORDS)
+EQUIV_PARAMS_chn_chunk_stage.level3_reduced := LEVEL=3 CHUNK_WORDS=$(call reduced_value,C3_WORDS) \
+                                               LEAF_WORDS=$(call reduced_value,LF3_WORDS)
+
+EQUIV_SETS_chn_resolve                      := lpm4 rpf2 lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_resolve.lpm4               :=
+EQUIV_PARAMS_chn_resolve.rpf2               := NUM_PORTS=2 RPF=1
+EQUIV_PARAMS_chn_resolve.lpm4_reduced       := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+EQUIV_PARAMS_chn_resolve.rpf2_reduced       := NUM_PORTS=2 RPF=1 $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_JOBS := $(foreach unit,$(EQUIV_UNITS) $(EQUIV_CHANGED),$(addprefix $(unit).,$(EQUIV_SETS_$(unit))))
+
+equiv_unit   = $(word 1,$(subst ., ,$(1)))
+equiv_params = $(EQUIV_PARAMS_$(1))
+equiv_mode   = $(if $(filter $(call equiv_unit,$(1)),$(EQUIV_UNRESET)),settled,reset)
+
+include tools/equiv_shared.mk
+
+.PHONY: equiv-shared equiv-shared-jobs
+
+equiv-shared:
+	@rm -rf $(EQUIV_DIR)
+	@$(MAKE) --no-print-directory -k -j3 equiv-shared-jobs || true
+	@printf '%-34s %-10s %7s %7s  %s\n' job verdict "wall s" "cpu s" "parameters; reason" > $(EQUIV_DIR)/summary.txt
+	@for job in $(EQUIV_JOBS); do \
+	  cat $(EQUIV_DIR)/$$job/result.txt 2> /dev/null || printf '%-34s %s\n' $$job "no result"; \
+	done >> $(EQUIV_DIR)/summary.txt
+	@cat $(EQUIV_DIR)/summary.txt
+	@failed=0; \
+	for job in $(EQUIV_JOBS); do \
+	  verdict=$$(cat $(EQUIV_DIR)/$$job/verdict.txt 2> /dev/null); unit=$${job%%.*}; \
+	  if [ "$$verdict" = proven ]; then continue; fi; \
+	  if [[ " $(EQUIV_CHANGED) " == *" $$unit "* && $$verdict == disproven ]]; then continue; fi; \
+	  echo "equiv-shared: $$job not proven ($${verdict:-no result})"; failed=1; \
+	done; \
+	exit $$failed
+
+equiv-shared-jobs: $(EQUIV_JOBS:%=$(EQUIV_DIR)/%/result.txt)
+
+# The base revision's sources, with their file lists pointed at this copy
+$(EQUIV_DIR)/base.ok:
+	@git rev-parse --verify -q $(EQUIV_BASE)^{commit} > /dev/null \
+	  || { echo "equiv-shared: no revision $(EQUIV_BASE)"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)/base
+	@for path in $$(git ls-tree -r --name-only $(EQUIV_BASE) rtl); do \
+	  mkdir -p $(EQUIV_DIR)/base/$$(dirname $$path); \
+	  git show $(EQUIV_BASE):$$path > $(EQUIV_DIR)/base/$$path || exit 1; \
+	done
+	@find $(EQUIV_DIR)/base -name '*.f' | xargs sed -i 's#^\(-f \)\?rtl/#\1$(EQUIV_DIR)/base/rtl/#'
+	@touch $@
+
+# One job: the base module synthesized, the new RTL written as the reference
+# at the same parameters, then the check. A step that fails ends the job with
+# the verdict "not run" and the step as its reason, so that every job has a
+# result line.
+$(EQUIV_DIR)/%/result.txt: NPROC := $(EQUIV_THREADS)
+$(EQUIV_DIR)/%/result.txt: $(EQUIV_DIR)/base.ok
+	@mkdir -p $(@D)/old $(@D)/check/in
+	@echo "equiv-shared: $*"
+	@unit=$(call equiv_unit,$*); cpu=0; took=0; reason=; \
+	if ! $(call synth_run,$(call equiv_unit,$*),$(@D)/old,$(SDC),$(EQUIV_DIR)/base/$(EQUIV_FILES),$(SLOW_LIBS),$(call \
+	     equiv_params,$*),$(DONT_USE),,,$(PNR_POWER_UP)) > $(@D)/old/synth.log 2>&1; then \
+	  verdict="not run"; reason="synthesis of the base module fails (old/synth.log)"; \
+	elif ! $(call synth_reference,$(call equiv_unit,$*),$(@D)/check/in/ref.v,$(EQUIV_FILES),$(call \
+	       equiv_params,$*),$(MACRO_LIBS),) > $(@D)/ref.log 2>&1; then \
+	  verdict="not run"; reason="no reference of the RTL (ref.log)"; \
+	elif ! $(PYTHON) scripts/equiv_box_names.py --netlist $(@D)/old/$$unit.v --ref $(@D)/check/in/ref.v \
+	       --cell $(MACRO) --out $(@D)/check/in/old.v > $(@D)/box_names.txt 2>&1; then \
+	  verdict="not run"; reason="macros of the netlist and the reference do not pair (box_names.txt)"; \
+	else \
+	  test -f $(@D)/check/in/ref.v.boxes || : > $(@D)/check/in/ref.v.boxes; \
+	  $(call equivalence_traced_job,$(@D)/check/job.yaml,$$unit,in/ref.v,in/old.v,$(SLOW_LIBS),$(call \
+	    equiv_mode,$*),$(or $(EQUIV_BUDGET_$(call equiv_unit,$*)),$(EQUIV_BUDGET))); \
+	  TIMEFORMAT='%R %U %S'; \
+	  { time ( $(call equivalence_run,$(@D)/check) > $(@D)/check/equivalence.log 2>&1; \
+	           echo $$? > $(@D)/check/exit.txt ) ; } 2> $(@D)/check/time.txt; \
+	  code=$$(cat $(@D)/check/exit.txt); \
+	  took=$$(awk '{printf "%d", $$1 + 0.5}' $(@D)/check/time.txt); \
+	  cpu=$$(awk '{printf "%d", $$2 + $$3 + 0.5}' $(@D)/check/time.txt); \
+	  verdict=$$($(call equivalence_verdict,$$code)); \
+	  [ "$$verdict" = proven ] || reason=$$($(call equivalence_why,$(@D)/check)); \
+	fi; \
+	[ -z "$(EQUIV_REASON_$(call equiv_unit,$*))" ] || reason="$$reason (changed on purpose: $(EQUIV_REASON_$(call equiv_unit,$*)))"; \
+	echo "$$verdict" > $(@D)/verdict.txt; \
+	printf '%-34s %-10s %7d %7d  %s%s\n' $* "$$verdict" $$took $$cpu "$(or $(call equiv_params,$*),defaults)" \
+	  "$${reason:+; $$reason}" > $@
+	@cat $@
+
+# -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
 
