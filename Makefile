@@ -507,7 +507,11 @@ include tools/capacity.mk
 # macros at their pins. Where the new RTL holds a macro one or more levels of
 # hierarchy deeper (inside the trie RAM unit, say), the copy of the netlist
 # takes the reference's name for it, because the checker pairs macros by
-# name. Each job writes its verdict and wall time to
+# name. Registers that the new RTL holds under another instance are renamed
+# there too, by the prefixes of EQUIV_RENAME_<unit>, because a search that
+# pairs them by behaviour alone can run past its budget. A name changes no
+# logic, so a wrong pairing can fail a proof but never make one. Each job
+# writes its verdict and wall time to
 # JOB/result.txt, equiv/summary.txt gathers them, and a job that ends in
 # anything but a proof fails the target. A unit in EQUIV_CHANGED changed its
 # IPv4 behaviour on purpose, for the reason given in EQUIV_REASON_<unit>. Its
@@ -520,11 +524,25 @@ EQUIV_BASE := e4674ff
 
 EQUIV_DIR     := $(abspath $(BUILD)/equiv)
 EQUIV_FILES   := rtl/lpm4.f
-EQUIV_UNITS   := chn_l1_stage chn_chunk_stage chn_resolve
-EQUIV_CHANGED :=
+EQUIV_UNITS   := chn_l1_stage chn_chunk_stage chn_resolve chn_delta_offer chn_delta_match chn_upd_proc \
+                 chn_merge_build chn_merge
+EQUIV_CHANGED := chn_delta_buf
 EQUIV_UNRESET :=
 EQUIV_BUDGET  := 1200
 EQUIV_THREADS := 2
+
+EQUIV_REASON_chn_delta_buf := the last delta entries are kept for deletes and DELTA_OCC is counted from the decision
+
+# Instance prefixes of the base module, each with the new RTL's: the update
+# processor's parser was split into the frame parser and the check, and the
+# merge engine's request queues moved into a unit of their own
+EQUIV_RENAME_chn_upd_proc := u_parse.parse_=u_check.parse_ u_parse.=g_parse.u_parse.
+EQUIV_RENAME_chn_merge    := g_ramq[=u_ramq.g_ramq[
+
+# Wall budget in seconds of the delta offer and buffer, whose full-size jobs
+# run longest
+EQUIV_BUDGET_chn_delta_offer := 2400
+EQUIV_BUDGET_chn_delta_buf   := 2400
 
 # Parameter sets of each unit. Those named full take the sizes of
 # chn_lpm_core, and those named reduced the sizes of REDUCED_PARAMS.
@@ -547,6 +565,51 @@ EQUIV_PARAMS_chn_resolve.lpm4               :=
 EQUIV_PARAMS_chn_resolve.rpf2               := NUM_PORTS=2 RPF=1
 EQUIV_PARAMS_chn_resolve.lpm4_reduced       := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
 EQUIV_PARAMS_chn_resolve.rpf2_reduced       := NUM_PORTS=2 RPF=1 $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_fe                           := lpm4 rpf2 lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_fe.lpm4                    :=
+EQUIV_PARAMS_chn_fe.rpf2                    := NUM_PORTS=2 RPF=1
+EQUIV_PARAMS_chn_fe.lpm4_reduced            := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+EQUIV_PARAMS_chn_fe.rpf2_reduced            := NUM_PORTS=2 RPF=1 $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_delta_offer                  := full reduced
+EQUIV_PARAMS_chn_delta_offer.full           :=
+EQUIV_PARAMS_chn_delta_offer.reduced        := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_delta_match                  := full
+EQUIV_PARAMS_chn_delta_match.full           :=
+
+EQUIV_SETS_chn_delta_buf                    := full reduced
+EQUIV_PARAMS_chn_delta_buf.full             :=
+EQUIV_PARAMS_chn_delta_buf.reduced          := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_upd_proc                     := full reduced
+EQUIV_PARAMS_chn_upd_proc.full              :=
+EQUIV_PARAMS_chn_upd_proc.reduced           := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_alloc                        := full reduced
+EQUIV_PARAMS_chn_alloc.full                 :=
+EQUIV_PARAMS_chn_alloc.reduced              := $(REDUCED_PARAMS)
+
+EQUIV_SETS_chn_alloc_charge                 := full reduced
+EQUIV_PARAMS_chn_alloc_charge.full          :=
+EQUIV_PARAMS_chn_alloc_charge.reduced       := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_alloc_reclaim                := full
+EQUIV_PARAMS_chn_alloc_reclaim.full         :=
+
+EQUIV_SETS_chn_regs                         := lpm4 rpf2 lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_regs.lpm4                  :=
+EQUIV_PARAMS_chn_regs.rpf2                  := NUM_PORTS=2 RPF=1
+EQUIV_PARAMS_chn_regs.lpm4_reduced          := $(REDUCED_PARAMS)
+EQUIV_PARAMS_chn_regs.rpf2_reduced          := NUM_PORTS=2 RPF=1 $(REDUCED_PARAMS)
+
+EQUIV_SETS_chn_merge_build                  := full
+EQUIV_PARAMS_chn_merge_build.full           :=
+
+EQUIV_SETS_chn_merge                        := full reduced
+EQUIV_PARAMS_chn_merge.full                 :=
+EQUIV_PARAMS_chn_merge.reduced              := $(REDUCED_PARAMS)
 
 EQUIV_JOBS := $(foreach unit,$(EQUIV_UNITS) $(EQUIV_CHANGED),$(addprefix $(unit).,$(EQUIV_SETS_$(unit))))
 
@@ -604,9 +667,10 @@ $(EQUIV_DIR)/%/result.txt: $(EQUIV_DIR)/base.ok
 	elif ! $(call synth_reference,$(call equiv_unit,$*),$(@D)/check/in/ref.v,$(EQUIV_FILES),$(call \
 	       equiv_params,$*),$(MACRO_LIBS),) > $(@D)/ref.log 2>&1; then \
 	  verdict="not run"; reason="no reference of the RTL (ref.log)"; \
-	elif ! $(PYTHON) scripts/equiv_box_names.py --netlist $(@D)/old/$$unit.v --ref $(@D)/check/in/ref.v \
-	       --cell $(MACRO) --out $(@D)/check/in/old.v > $(@D)/box_names.txt 2>&1; then \
-	  verdict="not run"; reason="macros of the netlist and the reference do not pair (box_names.txt)"; \
+	elif ! $(PYTHON) scripts/equiv_names.py --netlist $(@D)/old/$$unit.v --ref $(@D)/check/in/ref.v \
+	       --cell $(MACRO) --out $(@D)/check/in/old.v --rename $(EQUIV_RENAME_$(call equiv_unit,$*)) \
+	       > $(@D)/names.txt 2>&1; then \
+	  verdict="not run"; reason="macros of the netlist and the reference do not pair (names.txt)"; \
 	else \
 	  test -f $(@D)/check/in/ref.v.boxes || : > $(@D)/check/in/ref.v.boxes; \
 	  $(call equivalence_traced_job,$(@D)/check/job.yaml,$$unit,in/ref.v,in/old.v,$(SLOW_LIBS),$(call \
@@ -620,7 +684,9 @@ $(EQUIV_DIR)/%/result.txt: $(EQUIV_DIR)/base.ok
 	  verdict=$$($(call equivalence_verdict,$$code)); \
 	  [ "$$verdict" = proven ] || reason=$$($(call equivalence_why,$(@D)/check)); \
 	fi; \
-	[ -z "$(EQUIV_REASON_$(call equiv_unit,$*))" ] || reason="$$reason (changed on purpose: $(EQUIV_REASON_$(call equiv_unit,$*)))"; \
+	if [ "$$verdict" != proven ] && [ -n "$(EQUIV_REASON_$(call equiv_unit,$*))" ]; then \
+	  reason="changed on purpose, $(EQUIV_REASON_$(call equiv_unit,$*)): $$reason"; \
+	fi; \
 	echo "$$verdict" > $(@D)/verdict.txt; \
 	printf '%-34s %-10s %7d %7d  %s%s\n' $* "$$verdict" $$took $$cpu "$(or $(call equiv_params,$*),defaults)" \
 	  "$${reason:+; $$reason}" > $@

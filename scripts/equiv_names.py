@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# equiv_box_names.py : give a netlist's macros the reference's names
+# equiv_names.py : give a netlist the reference's instance names
 # =============================================================================
 
 import argparse
@@ -43,6 +43,19 @@ def pair(old_names, new_names):
     return pairs
 
 
+def rename_prefixes(text, renames):
+    """Escaped names that start with an old prefix take the new one, first match first."""
+
+    def replace(match):
+        name = match.group(1)
+        for old, new in renames:
+            if name.startswith(old):
+                return "\\" + new + name[len(old) :]
+        return match.group(0)
+
+    return re.sub(r"\\(\S+)", replace, text)
+
+
 def escaped(name):
     return name if name.startswith("\\") else "\\" + name
 
@@ -53,18 +66,20 @@ def main():
     parser.add_argument("--ref", required=True, type=Path)
     parser.add_argument("--cell", required=True)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--rename", nargs="*", default=[], help="OLD=NEW prefixes of instance names")
     args = parser.parse_args()
 
-    netlist = args.netlist.read_text()
+    renames = [tuple(pair.split("=", 1)) for pair in args.rename]
+    netlist = rename_prefixes(args.netlist.read_text(), renames)
     old_names = box_names(netlist, args.cell)
     new_names = box_names(args.ref.read_text(), args.cell)
     if len(old_names) != len(new_names):
-        print(f"equiv_box_names: {len(old_names)} macros in the netlist, {len(new_names)} in the reference")
+        print(f"equiv_names: {len(old_names)} macros in the netlist, {len(new_names)} in the reference")
         return 1
     try:
         pairs = pair(old_names, new_names)
     except ValueError as error:
-        print(f"equiv_box_names: {error}")
+        print(f"equiv_names: {error}")
         return 1
 
     def rename(match):
