@@ -511,10 +511,10 @@ include tools/capacity.mk
 # there too, by the prefixes of EQUIV_RENAME_<unit>, because a search that
 # pairs them by behaviour alone can run past its budget. A name changes no
 # logic, so a wrong pairing can fail a proof but never make one. Each job
-# writes its verdict and wall time to
-# JOB/result.txt, equiv/summary.txt gathers them, and a job that ends in
-# anything but a proof fails the target. A unit in EQUIV_UNRESET has no reset
-# of its own and is compared after it settles from power-up, as in the chain.
+# writes its verdict and wall time to JOB/result.txt, equiv/summary.txt
+# gathers them, and a job that ends in anything but a proof fails the
+# target. A unit in EQUIV_UNRESET has no reset of its own and is compared
+# after it settles from power-up, as in the chain.
 
 # Last revision before the IPv4 and IPv6 units were shared
 EQUIV_BASE := e4674ff
