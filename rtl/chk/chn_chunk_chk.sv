@@ -189,6 +189,37 @@ module chn_chunk_chk
   end
 
   // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Only the IPv6 engine's stages name a target stage and compare a path, so
+  // the IPv4 runs carry none of these points. The path compare is read six
+  // cycles after the pointer arrives.
+  if (STAGE_W != 0) begin : g_lpm6
+    localparam int unsigned PATH_CYCLES = 6;
+
+    logic sparse_in;
+    logic dense_in;
+    logic path_miss;
+
+    assign sparse_in = level_in.slot.valid && level_in.next.kind == LEAF_SPARSE_PTR;
+    assign dense_in  = level_in.slot.valid && level_in.next.kind == LEAF_DENSE_PTR;
+    assign path_miss = walk_t6 && !path_match_t6;
+
+    c6_pass_sparse :
+    cover property (sparse_in && !target_in);
+
+    c6_pass_dense :
+    cover property (dense_in && !target_in);
+
+    c6_path_miss_sparse :
+    cover property (path_miss && $past(sparse_in, PATH_CYCLES));
+
+    c6_path_miss_dense :
+    cover property (path_miss && $past(dense_in, PATH_CYCLES));
+  end
+
+  // ===========================================================================
   // Table errors
   // ===========================================================================
 

@@ -352,6 +352,40 @@ module chn_delta_chk
   c_take_in_round :
   cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && round_open_q);
 
+  // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Only the IPv6 engine's instance has 128-bit keys, so the IPv4 runs carry
+  // none of these points
+  if (ADDR_W == 128) begin : g_lpm6
+    logic reserved_last;
+
+    // A delete takes its VRF's eighth reserved entry
+    assign reserved_last = int'(vrf_reserved_q[vrf_slot(dec_vrf)]) == DELTA_RESERVED - 1;
+
+    c6_full_delta :
+    cover property (@(posedge clk) disable iff (!rst_n) delta_upd_dec_done && !delta_upd_dec_ok);
+
+    c6_delete_last_reserved :
+    cover property (@(posedge clk) disable iff (!rst_n) alloc_q && dec_del && !dec_shared_q && reserved_last);
+
+    c6_overwrite_pending :
+    cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && lock_valid_q && !lock_new_q);
+
+    c6_entry_shadowed :
+    cover property (@(posedge clk) disable iff (!rst_n) entry_shadowed != '0);
+
+    c6_fallback_rewrite_pending :
+    cover property (@(posedge clk) disable iff (!rst_n) (rewrite_hit & entry_pending) != '0);
+
+    c6_fallback_rewrite_frozen :
+    cover property (@(posedge clk) disable iff (!rst_n) (rewrite_hit & entry_frozen) != '0);
+
+    c6_take_in_round :
+    cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && round_open_q);
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -51,13 +51,15 @@ bind chn_upd_proc chn_update_chk #(
     .NUM_VRF  (NUM_VRF),
     .IMM_DEPTH(IMM_DEPTH),
     .ADDR_W   (ADDR_W),
-    .LEN_W    (LEN_W)
+    .LEN_W    (LEN_W),
+    .CMD_BEATS(CMD_BEATS)
 ) u_update_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .init_done             (init_done),
     .cmd_tvalid            (cmd_tvalid),
     .cmd_tready            (cmd_tready),
+    .cmd_tlast             (cmd_tlast),
     .sts_tvalid            (sts_tvalid),
     .sts_tready            (sts_tready),
     .sts_tdata             (sts_tdata),

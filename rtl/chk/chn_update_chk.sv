@@ -13,13 +13,18 @@ module chn_update_chk
     parameter int unsigned NUM_VRF   = 16,
     parameter int unsigned IMM_DEPTH = 4,
     parameter int unsigned ADDR_W    = chn_pkg::ADDR_W,
-    parameter int unsigned LEN_W     = chn_pkg::LEN_W
+    parameter int unsigned LEN_W     = chn_pkg::LEN_W,
+    parameter int unsigned CMD_BEATS = 1
 ) (
     input logic                                clk,
     input logic                                rst_n,
     input logic                                init_done,
     input logic                                cmd_tvalid,
     input logic                                cmd_tready,
+    // Read only by the IPv6 engine's cover points
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                cmd_tlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                sts_tvalid,
     input logic                                sts_tready,
     input sts_beat_t                           sts_tdata,
@@ -235,6 +240,103 @@ module chn_update_chk
 
   c_reset_status_held :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(sts_tvalid && !sts_tready));
+
+  // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Only the IPv6 engine's instance has two-beat frames, so the IPv4 runs
+  // carry none of these points. Each one names its engine in the report.
+  if (CMD_BEATS == 2) begin : g_lpm6
+    logic [1:0] frame_beats_q;
+    logic       frame_end;
+
+    assign frame_end = cmd_tvalid && cmd_tready && cmd_tlast;
+
+    // Beats before the last one of the frame, held at 2
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        frame_beats_q <= '0;
+      end else if (cmd_tvalid && cmd_tready) begin
+        if (cmd_tlast) begin
+          frame_beats_q <= '0;
+        end else if (frame_beats_q != 2'd2) begin
+          frame_beats_q <= frame_beats_q + 2'd1;
+        end
+      end
+    end
+
+    // Statuses
+    c6_sts_ok :
+    cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_OK);
+
+    c6_sts_quota :
+    cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_QUOTA);
+
+    c6_sts_full :
+    cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_FULL);
+
+    c6_sts_malformed :
+    cover property (@(posedge clk) disable iff (!rst_n) sts_xfer && sts_code == STS_MALFORMED);
+
+    // Frames of one beat and of more than two
+    c6_frame_one_beat :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_end && frame_beats_q == 2'd0);
+
+    c6_frame_long :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_end && frame_beats_q == 2'd2);
+
+    // Malformed two-beat frames, one reason at a time
+    c6_malformed_opcode :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_valid && frame_whole && opcode_bad);
+
+    c6_malformed_len :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_valid && frame_whole && len_bad && !opcode_bad);
+
+    c6_malformed_prefix :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && frame_whole && prefix_bad && !len_bad && !opcode_bad);
+
+    c6_malformed_vrf :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_valid && frame_whole && vrf_bad && !opcode_bad);
+
+    c6_malformed_fallback :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && frame_whole && fallback_bad && !vrf_bad && !len_bad);
+
+    c6_malformed_frame :
+    cover property (@(posedge clk) disable iff (!rst_n) frame_valid && !frame_whole);
+
+    // A /128 commits
+    c6_commit_host :
+    cover property (@(posedge clk) disable iff (!rst_n) upd_delta_commit && 32'(dec_len) == ADDR_W);
+
+    // Refusals, each where it is decided
+    c6_full_vrf_queue :
+    cover property (@(posedge clk) disable iff (!rst_n) parse_valid && !parse_malformed && !cmd_room);
+
+    c6_full_memory :
+    cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_charge_done && alloc_upd_charge_code == STS_FULL);
+
+    c6_quota_memory :
+    cover property (@(posedge clk) disable iff (!rst_n) alloc_upd_charge_done && alloc_upd_charge_code == STS_QUOTA);
+
+    // Backpressure and reset points
+    c6_cmd_stalled :
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && !cmd_tready && $past(init_done));
+
+    c6_sts_held :
+    cover property (@(posedge clk) disable iff (!rst_n) sts_tvalid && !sts_tready);
+
+    c6_cmd_first_ready :
+    cover property (@(posedge clk) disable iff (!rst_n) cmd_tvalid && cmd_tready && !ready_seen_q);
+
+    c6_reset_mid_command :
+    cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(dec_state != '0));
+
+    c6_reset_status_held :
+    cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(sts_tvalid && !sts_tready));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
