@@ -76,19 +76,13 @@ module chn_lpm6_top_chk
       $error("port %0d result out of order", p);
     end
 
+    // The accept event lags the accept by one cycle, as do both counts
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_flight <= 0;
-      end else begin
-        in_flight <= in_flight + int'(fe_regs_accept[p]) - int'(lookup_rsp_valid[p]);
-      end
-    end
-
-    // The accept event lags the accept by one cycle, as does this count
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+        in_flight     <= 0;
         credits_taken <= 0;
       end else begin
+        in_flight     <= in_flight + int'(fe_regs_accept[p]) - int'(lookup_rsp_valid[p]);
         credits_taken <= credits_taken + int'(fe_regs_accept[p]) - int'(lookup_credit_return[p]);
       end
     end
