@@ -634,9 +634,13 @@ copy-on-write. It walks from the level-1 group along the prefix to the stage of
 the route, builds at most three nodes, commits them with one merge token, and
 then rewrites the covers of the nodes directly below the route. Every access
 goes through a 2-deep request queue per trie RAM, and the engine asks for merge
-slots while any queue holds a request. The modules are listed below. They sit in
+slots while any queue holds a request. The modules are listed below. The IPv6 ones sit in
 ``rtl/lpm6`` and are named in ``rtl/lpm6/files_merge.f``, which also takes the
-IPv4 engine's ``chn_merge_decode`` and ``chn_merge_format`` unchanged.
+IPv4 engine's ``chn_merge_decode``, ``chn_merge_format``, ``chn_merge_build`` and
+``chn_merge_ramq``.
+The builder is instanced with the IPv6 leaf, configuration and result types and
+``COMPRESSED`` set, which adds the two set positions, the pointer results and a
+registered join stage.
 
 .. list-table::
    :header-rows: 1
@@ -645,13 +649,19 @@ IPv4 engine's ``chn_merge_decode`` and ``chn_merge_format`` unchanged.
      - Contains
    * - ``chn_lpm6_merge``
      - intake, long-entry context and rounds, page holds and credits, route
-       counts, tokens in flight, the 45 request queues
+       counts, tokens in flight, the pushes into the 45 request queues
+   * - ``chn_merge_ramq``
+     - the 45 request queues, one a RAM
    * - ``chn_lpm6_merge_seq``
-     - walk, path compare, case decision, build jobs, commit words, collapse
-       check, step end
+     - walk, node decode, case decision and build jobs
+   * - ``chn_lpm6_merge_node``
+     - RAM numbers of the node's stage, its position, path compare and the
+       reads of the walk
+   * - ``chn_lpm6_merge_commit``
+     - commit words, collapse check, frees, reserve return record and step end
    * - ``chn_lpm6_merge_entry``
      - stage, position range, leaf rule and cover rule of the entry
-   * - ``chn_lpm6_merge_build``
+   * - ``chn_merge_build``
      - position stream, leaf rule, up to two pointer positions set, join rule,
        leaf packing, pointers in range for the cover rewrite
    * - ``chn_lpm6_merge_store``
@@ -662,7 +672,8 @@ IPv4 engine's ``chn_merge_decode`` and ``chn_merge_format`` unchanged.
    * - ``chn_lpm6_merge_reloc``
      - copy-back of the blocks placed in a reserve page
    * - ``chn_lpm6_merge_pkg``
-     - build configuration and result, path records, store command, helpers
+     - build configuration and result, path records, sequencer states and the
+       walk record, store command, helpers
 
 4.2 Table Format
 ----------------

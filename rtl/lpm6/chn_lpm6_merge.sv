@@ -5,6 +5,7 @@
 module chn_lpm6_merge
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
+  import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 #(
     // Pool sizes are fixed by the allocator, the engine only carries addresses
@@ -82,6 +83,12 @@ module chn_lpm6_merge
   logic             [    L6_NUM_RAMS-1:0][M6_QUEUE_COUNT_W-1:0] ramq_count;
   logic             [    L6_NUM_RAMS-1:0]                       ramq_empty;
   logic                                                         ramq_idle;
+  logic             [    L6_NUM_RAMS-1:0]                       ramq_push_valid;
+  logic             [    L6_NUM_RAMS-1:0][           REQ_W-1:0] ramq_push_data;
+  // Every source pushes only where the queue count shows room
+  // verilator lint_off UNUSEDSIGNAL
+  logic             [    L6_NUM_RAMS-1:0]                       ramq_push_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                                         token_quiet;
   logic                                                         token_commit_ok;
 
@@ -90,19 +97,27 @@ module chn_lpm6_merge
   logic                                                         seq_intake_done;
   logic                                                         seq_intake_present;
 
+  m6_walk_t                                                     seq_commit_walk;
+  logic                                                         commit_seq_collapse;
+  logic                                                         commit_seq_child_keep;
+  logic                                                         commit_seq_child_done;
+  logic                                                         commit_seq_child_read_valid;
+  m6_access_t                                                   commit_seq_child_read;
+  logic                                                         commit_seq_reloc_pending;
+
   logic                                                         seq_build_load_valid;
-  logic             [  M6_BUF_ADDR_W-1:0]                       seq_build_load_addr;
+  logic             [     BUF_ADDR_W-1:0]                       seq_build_load_addr;
   logic             [ M6_LEAF_WORD_W-1:0]                       seq_build_load_data;
   logic                                                         seq_build_start;
   m6_build_cfg_t                                                seq_build_cfg;
-  logic             [   M6_POSITIONS-1:0]                       seq_build_heads_old;
+  logic             [CHUNK_POSITIONS-1:0]                       seq_build_heads_old;
   logic                                                         build_seq_done;
   m6_build_result_t                                             build_result;
-  logic             [   M6_POSITIONS-1:0]                       build_heads_new;
-  logic             [M6_COUNT_GROUPS-1:0][      M6_COUNT_W-1:0] build_count_before;
+  logic             [CHUNK_POSITIONS-1:0]                       build_heads_new;
+  logic             [   COUNT_GROUPS-1:0][     POS_COUNT_W-1:0] build_count_before;
   logic             [   SPARSE_HEADS-1:0][          HEAD_W-1:0] build_sparse_head;
   logic                                                         store_build_read_valid;
-  logic             [  M6_BUF_ADDR_W-1:0]                       store_build_read_addr;
+  logic             [     BUF_ADDR_W-1:0]                       store_build_read_addr;
   logic                                                         build_store_read_valid;
   logic             [ M6_LEAF_WORD_W-1:0]                       build_store_read_data;
   logic                                                         build_cover_push_valid;
@@ -378,50 +393,84 @@ module chn_lpm6_merge
   assign token_commit_ok = early_flight_q == '0;
 
   // ===========================================================================
-  // Sequencer, builder, store and cover rewrite
+  // Sequencer, commits, builder, store and cover rewrite
   // ===========================================================================
 
   chn_lpm6_merge_seq u_seq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .intake_seq_start    (intake_seq_start),
-      .intake_seq_entry    (entry_q),
-      .intake_seq_group    (group_q),
-      .seq_intake_done     (seq_intake_done),
-      .seq_intake_present  (seq_intake_present),
-      .seq_ramq_push_valid (seq_ramq_push_valid),
-      .seq_ramq_push       (seq_ramq_push),
-      .ramq_seq_count      (ramq_count),
-      .ram_merge_rsp       (ram_merge_rsp),
-      .ramq_seq_idle       (ramq_idle),
-      .seq_build_load_valid(seq_build_load_valid),
-      .seq_build_load_addr (seq_build_load_addr),
-      .seq_build_load_data (seq_build_load_data),
-      .seq_build_start     (seq_build_start),
-      .seq_build_cfg       (seq_build_cfg),
-      .seq_build_heads_old (seq_build_heads_old),
-      .build_seq_done      (build_seq_done),
-      .build_seq_result    (build_result),
-      .seq_store_start     (seq_store_start),
-      .seq_store_step      (seq_store_step),
-      .seq_store_cmd       (seq_store_cmd),
-      .seq_store_free_push (seq_store_free_push),
-      .seq_store_free      (seq_store_free),
-      .store_seq_done      (store_seq_done),
-      .store_seq_pointer   (store_seq_pointer),
-      .store_seq_group_word(store_seq_group_word),
-      .store_seq_reloc     (store_seq_reloc),
-      .seq_reloc_start     (seq_reloc_start),
-      .seq_reloc_rec       (seq_reloc_rec),
-      .reloc_seq_done      (reloc_seq_done),
-      .seq_cover_start     (seq_cover_start),
-      .seq_cover_delete    (seq_cover_delete),
-      .seq_cover_route     (seq_cover_route),
-      .cover_seq_busy      (cover_seq_busy),
-      .cover_seq_present   (cover_seq_present)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .intake_seq_start           (intake_seq_start),
+      .intake_seq_entry           (entry_q),
+      .intake_seq_group           (group_q),
+      .seq_intake_done            (seq_intake_done),
+      .seq_ramq_push_valid        (seq_ramq_push_valid),
+      .seq_ramq_push              (seq_ramq_push),
+      .ramq_seq_count             (ramq_count),
+      .ram_merge_rsp              (ram_merge_rsp),
+      .ramq_seq_idle              (ramq_idle),
+      .seq_build_load_valid       (seq_build_load_valid),
+      .seq_build_load_addr        (seq_build_load_addr),
+      .seq_build_load_data        (seq_build_load_data),
+      .seq_build_start            (seq_build_start),
+      .seq_build_cfg              (seq_build_cfg),
+      .seq_build_heads_old        (seq_build_heads_old),
+      .build_seq_done             (build_seq_done),
+      .build_seq_result           (build_result),
+      .seq_commit_walk            (seq_commit_walk),
+      .commit_seq_collapse        (commit_seq_collapse),
+      .commit_seq_child_keep      (commit_seq_child_keep),
+      .commit_seq_child_done      (commit_seq_child_done),
+      .commit_seq_child_read_valid(commit_seq_child_read_valid),
+      .commit_seq_child_read      (commit_seq_child_read),
+      .commit_seq_reloc_pending   (commit_seq_reloc_pending),
+      .store_seq_done             (store_seq_done),
+      .store_seq_pointer          (store_seq_pointer),
+      .reloc_seq_done             (reloc_seq_done),
+      .seq_cover_delete           (seq_cover_delete),
+      .seq_cover_route            (seq_cover_route),
+      .cover_seq_busy             (cover_seq_busy)
   );
 
-  chn_lpm6_merge_build u_build (
+  chn_lpm6_merge_commit u_commit (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .seq_commit_walk            (seq_commit_walk),
+      .seq_commit_entry           (entry_q),
+      .build_seq_result           (build_result),
+      .commit_seq_collapse        (commit_seq_collapse),
+      .commit_seq_child_keep      (commit_seq_child_keep),
+      .commit_seq_child_done      (commit_seq_child_done),
+      .commit_seq_child_read_valid(commit_seq_child_read_valid),
+      .commit_seq_child_read      (commit_seq_child_read),
+      .commit_seq_reloc_pending   (commit_seq_reloc_pending),
+      .ramq_commit_count          (ramq_count),
+      .ram_merge_rsp              (ram_merge_rsp),
+      .seq_store_start            (seq_store_start),
+      .seq_store_step             (seq_store_step),
+      .seq_store_cmd              (seq_store_cmd),
+      .seq_store_free_push        (seq_store_free_push),
+      .seq_store_free             (seq_store_free),
+      .store_seq_done             (store_seq_done),
+      .store_seq_pointer          (store_seq_pointer),
+      .store_seq_group_word       (store_seq_group_word),
+      .store_seq_reloc            (store_seq_reloc),
+      .seq_reloc_start            (seq_reloc_start),
+      .seq_reloc_rec              (seq_reloc_rec),
+      .reloc_seq_done             (reloc_seq_done),
+      .seq_cover_start            (seq_cover_start),
+      .cover_seq_present          (cover_seq_present),
+      .seq_intake_present         (seq_intake_present)
+  );
+
+  chn_merge_build #(
+      .LEAF_T     (l6_leaf_t),
+      .CFG_T      (m6_build_cfg_t),
+      .RESULT_T   (m6_build_result_t),
+      .PUSH_T     (l6_leaf_t),
+      .ROUTE_LEN_W(L6_LEN_W),
+      .WORD_W     (M6_LEAF_WORD_W),
+      .COMPRESSED (1'b1)
+  ) u_build (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .seq_build_load_valid  (seq_build_load_valid),
@@ -440,7 +489,7 @@ module chn_lpm6_merge
       .build_seq_read_valid  (build_store_read_valid),
       .build_seq_read_data   (build_store_read_data),
       .build_cover_push_valid(build_cover_push_valid),
-      .build_cover_push_leaf (build_cover_push_leaf)
+      .build_cover_push_ptr  (build_cover_push_leaf)
   );
 
   chn_lpm6_merge_store u_store (
@@ -529,64 +578,54 @@ module chn_lpm6_merge
   // Per-RAM request queues
   // ===========================================================================
 
+  // The sources take turns, so no two of them target one RAM in a cycle
   for (genvar r = 0; r < L6_NUM_RAMS; r++) begin : g_ramq
-    logic                   push_valid;
     // The RAM number only selects the queue
     // verilator lint_off UNUSEDSIGNAL
-    m6_access_t             push;
-    // verilator lint_on UNUSEDSIGNAL
-    logic                   head_valid;
-    logic       [REQ_W-1:0] head_data;
-    logic       [REQ_W-1:0] push_data;
-    // Watched by the checker only
-    // verilator lint_off UNUSEDSIGNAL
-    logic                   push_ready;
+    m6_access_t push;
     // verilator lint_on UNUSEDSIGNAL
 
-    // The sources take turns, so no two of them target one RAM in a cycle
     always_comb begin
-      push_valid = 1'b0;
-      push       = '0;
+      ramq_push_valid[r] = 1'b0;
+      push               = '0;
       if (seq_ramq_push_valid && (seq_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = seq_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = seq_ramq_push;
       end
       if (cover_ramq_push_valid && (cover_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = cover_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = cover_ramq_push;
       end
       if (reloc_ramq_push_valid && (reloc_ramq_push.ram == l6_ram_t'(r))) begin
-        push_valid = 1'b1;
-        push       = reloc_ramq_push;
+        ramq_push_valid[r] = 1'b1;
+        push               = reloc_ramq_push;
       end
       for (int unsigned port = 0; port < 2; port++) begin
         if (store_ramq_push_valid[port] && (store_ramq_push[port].ram == l6_ram_t'(r))) begin
-          push_valid = 1'b1;
-          push       = store_ramq_push[port];
+          ramq_push_valid[r] = 1'b1;
+          push               = store_ramq_push[port];
         end
       end
     end
 
-    assign push_data = {push.write, push.addr, push.data};
-
-    chn_fifo #(
-        .WIDTH(REQ_W),
-        .DEPTH(M6_QUEUE_DEPTH)
-    ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(push_valid),
-        .push_ready(push_ready),
-        .push_data (push_data),
-        .pop_valid (head_valid),
-        .pop_ready (ram_merge_pop[r]),
-        .pop_data  (head_data),
-        .count     (ramq_count[r])
-    );
-
-    assign ramq_empty[r]    = !head_valid;
-    assign merge_ram_req[r] = {head_valid, head_data};
+    assign ramq_push_data[r] = {push.write, push.addr, push.data};
   end
+
+  chn_merge_ramq #(
+      .REQ_T(l6_ram_req_t),
+      .RAMS (L6_NUM_RAMS),
+      .DEPTH(M6_QUEUE_DEPTH)
+  ) u_ramq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ramq_push_valid(ramq_push_valid),
+      .ramq_push_ready(ramq_push_ready),
+      .ramq_push_data (ramq_push_data),
+      .merge_ram_req  (merge_ram_req),
+      .ram_merge_pop  (ram_merge_pop),
+      .ramq_count     (ramq_count),
+      .ramq_empty     (ramq_empty)
+  );
 
   assign ramq_idle     = &ramq_empty;
   assign merge_fe_want = !ramq_idle;
