@@ -33,5 +33,17 @@ bind chn_lpm6_merge chn_lpm6_merge_chk u_lpm6_merge_chk (
     .store_lent(u_store.segment_lent_q || u_store.chunk_lent_q),
     .alloc_merge_lent(alloc_merge_lent),
     .alloc_merge_free_ready(alloc_merge_free_ready),
-    .merge_alloc_free(merge_alloc_free)
+    .merge_alloc_free(merge_alloc_free),
+    .offer_len(delta_merge_route.len),
+    .seq_state(u_seq.state_q),
+    .seq_job(u_seq.job_q),
+    .seq_case(u_seq.case_q),
+    .seq_node_group(u_seq.node_group),
+    .seq_node_stage(u_seq.node_stage_q),
+    .seq_node_dense(u_seq.node_dense_q),
+    .seq_node_empty(u_seq.node_empty_q),
+    .build_result(build_result),
+    .commit_collapse(commit_seq_collapse),
+    .reloc_move_start(u_reloc.state_q == u_reloc.ST_ALLOC),
+    .reloc_move_chunk(u_reloc.move_q == u_reloc.MOVE_CHUNK)
 );

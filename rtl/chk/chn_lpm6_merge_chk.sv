@@ -44,7 +44,23 @@ module chn_lpm6_merge_chk
     input logic                             store_lent,
     input logic          [L6_NUM_POOLS-1:0] alloc_merge_lent,
     input logic                             alloc_merge_free_ready,
-    input l6_free_req_t                     merge_alloc_free
+    input l6_free_req_t                     merge_alloc_free,
+
+    // Walk, build and copy-back state, read only by the cover points
+    input logic             [  L6_LEN_W-1:0] offer_len,
+    input m6_seq_state_e                     seq_state,
+    input m6_job_e                           seq_job,
+    input m6_case_e                          seq_case,
+    input logic                              seq_node_group,
+    input logic             [L6_STAGE_W-1:0] seq_node_stage,
+    input logic                              seq_node_dense,
+    input logic                              seq_node_empty,
+    // verilator lint_off UNUSEDSIGNAL
+    input m6_build_result_t                  build_result,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                              commit_collapse,
+    input logic                              reloc_move_start,
+    input logic                              reloc_move_chunk
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -147,6 +163,95 @@ module chn_lpm6_merge_chk
                    merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
       merge_alloc_req
   ));
+
+  // ===========================================================================
+  // Cover points
+  // ===========================================================================
+
+  localparam logic [L6_STAGE_W-1:0] LAST_STAGE = L6_STAGE_W'(15);
+
+  logic commit_start;
+  logic node_built;
+  logic node_chunk;
+  logic new_dense;
+
+  assign commit_start = seq_state == SEQ_COMMIT;
+  assign node_built   = seq_state == SEQ_DECIDE;
+  assign node_chunk   = !seq_node_group && !seq_node_empty;
+  assign new_dense    = build_result.count > POS_COUNT_W'(SPARSE_HEADS);
+
+  // Cases of the walk, each at its commit
+  c_case_rebuild :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_REBUILD && seq_job == JOB_ROUTE);
+
+  c_case_new :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_NEW);
+
+  c_case_above :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_ABOVE);
+
+  c_case_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_BRANCH);
+
+  c_parent_second_pointer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  node_built && seq_job == JOB_PARENT && seq_case == CASE_NEW && build_result.pointers == 2'd2);
+
+  // Deletes that leave a node without a route
+  c_node_removed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  node_built && !commit_collapse && seq_job == JOB_ROUTE && build_result.changed && !seq_node_group &&
+      !build_result.occupied);
+
+  c_node_collapsed :
+  cover property (@(posedge clk) disable iff (!rst_n) node_built && commit_collapse && seq_job == JOB_ROUTE);
+
+  c_parent_collapsed :
+  cover property (@(posedge clk) disable iff (!rst_n) node_built && commit_collapse && seq_job == JOB_PARENT);
+
+  // Covers, on a change of parent and below the route
+  c_cover_new_parent :
+  cover property (@(posedge clk) disable iff (!rst_n) store_push_valid[1]);
+
+  c_cover_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_push_valid && cover_push.write);
+
+  // Chunk rewrites between the sparse and dense forms
+  c_sparse_to_dense_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  node_built && build_result.changed && node_chunk && seq_node_stage == LAST_STAGE && !seq_node_dense &&
+      new_dense);
+
+  c_dense_to_sparse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  node_built && build_result.changed && node_chunk && seq_node_dense && !new_dense);
+
+  // Entries and group steps
+  c_take_default :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && offer_len == '0);
+
+  c_take_long :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && offer_long);
+
+  c_step_round :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_round_start && long_held);
+
+  c_take_in_round :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_delta_take && long_held);
+
+  // Merge reserve and copy-back
+  c_reserve_lent :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_merge_lent != '0);
+
+  c_copy_back_segment :
+  cover property (@(posedge clk) disable iff (!rst_n) reloc_move_start && !reloc_move_chunk);
+
+  c_copy_back_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n) reloc_move_start && reloc_move_chunk);
+
+  // No disable condition, because the cover watches the reset itself
+  c_reset_mid_merge :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(busy));
 
   /* verilator lint_on SYNCASYNCNET */
 
