@@ -60,7 +60,9 @@ bind chn_alloc chn_alloc_chk #(
     .alloc_regs_pool_charged  (alloc_regs_pool_charged),
     .reclaim_pop              (reclaim_pop),
     .reclaim_age              (u_reclaim.pop_age),
-    .reclaim_count            (u_reclaim.count_q)
+    .reclaim_count            (u_reclaim.count_q),
+    .charge_held_excess       (u_charge.held_excess_s7),
+    .charge_pool_full         (|u_charge.full)
 );
 
 bind chn_alloc_pool chn_alloc_pool_chk u_pool_chk (

@@ -71,7 +71,14 @@ module chn_alloc_chk
     // Reclaim queue
     input logic                       reclaim_pop,
     input logic [          AGE_W-1:0] reclaim_age,
-    input logic [RECLAIM_COUNT_W-1:0] reclaim_count
+    input logic [RECLAIM_COUNT_W-1:0] reclaim_count,
+
+    // Reasons of a full answer, one cycle before it, read only by the page
+    // quota's cover points
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic charge_held_excess,
+    input logic charge_pool_full
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ===========================================================================
@@ -665,5 +672,46 @@ module chn_alloc_chk
 
   c_max_below_usage :
   cover property (init_done && max_below_live);
+
+  // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Only the IPv6 engine's allocator counts quota in pages, so the IPv4 runs
+  // carry none of these points
+  if (PAGE_QUOTA) begin : g_lpm6
+    logic charge_full;
+
+    assign charge_full = alloc_upd_charge_done && alloc_upd_charge_code == STS_FULL;
+
+    // Charges and holds
+    c6_quota :
+    cover property (alloc_upd_charge_done && alloc_upd_charge_code == STS_QUOTA);
+
+    c6_full_from_holds :
+    cover property (charge_full && $past(charge_held_excess));
+
+    c6_full_from_pool :
+    cover property (charge_full && $past(charge_pool_full));
+
+    c6_hold_page :
+    cover property (alloc_merge_rsp_valid && alloc_merge_rsp_page);
+
+    c6_hold_release :
+    cover property (merge_alloc_release_valid && merge_alloc_release_pages != '0);
+
+    // Merge reserve, lent and home again
+    c6_reserve_lend :
+    cover property (alloc_merge_rsp_valid && alloc_merge_rsp_lent);
+
+    c6_reserve_home :
+    cover property (($past(alloc_merge_lent) & ~alloc_merge_lent) != '0);
+
+    c6_reclaim :
+    cover property (reclaim_pop);
+
+    c6_max_below_usage :
+    cover property (init_done && max_below_live);
+  end
 
 endmodule

@@ -325,6 +325,33 @@ module chn_fe_chk
   c_reset_mid_traffic :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(any_queued));
 
+  // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Only the IPv6 engine's front end takes 128-bit addresses, so the IPv4 runs
+  // carry none of these points
+  if (LOOKUP_ADDR_W == 128) begin : g_lpm6
+    c6_lookup_req_stalled :
+    cover property (@(posedge clk) disable iff (!rst_n) run_q && (lookup_req_valid & ~lookup_req_ready) != '0);
+
+    c6_port_queue_full :
+    cover property (@(posedge clk) disable iff (!rst_n) any_queue_full);
+
+    c6_credits_out :
+    cover property (@(posedge clk) disable iff (!rst_n) any_credits_out);
+
+    c6_merge_slot_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n) fe_merge_grant && port_eligible == '1);
+
+    c6_lookup_first_ready :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      (lookup_req_valid & lookup_req_ready) != '0 && !lookup_ready_seen_q);
+
+    c6_reset_mid_traffic :
+    cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(any_queued));
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

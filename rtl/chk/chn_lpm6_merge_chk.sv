@@ -170,28 +170,26 @@ module chn_lpm6_merge_chk
 
   localparam logic [L6_STAGE_W-1:0] LAST_STAGE = L6_STAGE_W'(15);
 
-  logic commit_start;
   logic node_built;
   logic node_chunk;
   logic new_dense;
 
-  assign commit_start = seq_state == SEQ_COMMIT;
-  assign node_built   = seq_state == SEQ_DECIDE;
-  assign node_chunk   = !seq_node_group && !seq_node_empty;
-  assign new_dense    = build_result.count > POS_COUNT_W'(SPARSE_HEADS);
+  assign node_built = seq_state == SEQ_DECIDE;
+  assign node_chunk = !seq_node_group && !seq_node_empty;
+  assign new_dense  = build_result.count > POS_COUNT_W'(SPARSE_HEADS);
 
   // Cases of the walk, each at its commit
   c_case_rebuild :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_REBUILD && seq_job == JOB_ROUTE);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_push && seq_case == CASE_REBUILD && seq_job == JOB_ROUTE);
 
   c_case_new :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_NEW);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_push && seq_case == CASE_NEW);
 
   c_case_above :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_ABOVE);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_push && seq_case == CASE_ABOVE);
 
   c_case_branch :
-  cover property (@(posedge clk) disable iff (!rst_n) commit_start && seq_case == CASE_BRANCH);
+  cover property (@(posedge clk) disable iff (!rst_n) commit_push && seq_case == CASE_BRANCH);
 
   c_parent_second_pointer :
   cover property (@(posedge clk) disable iff (!rst_n)

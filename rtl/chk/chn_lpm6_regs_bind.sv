@@ -4,7 +4,8 @@
 
 // The IPv6 engine has no next-hop-to-port table, so those requests are tied off
 bind chn_lpm6_regs chn_regs_chk #(
-    .RPF(1'b0)
+    .RPF (1'b0),
+    .IPV6(1'b1)
 ) u_regs_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -58,7 +58,6 @@ module chn_lpm6_top_chk
 
   for (genvar p = 0; p < L6_PORTS; p++) begin : g_port
     int unsigned in_flight;
-    int unsigned credits_taken;
 
     a_fixed_latency :
     assert property (settled |-> lookup_rsp_valid[p] == $past(fe_regs_accept[p], EVENT_TO_RESULT))
@@ -76,14 +75,11 @@ module chn_lpm6_top_chk
       $error("port %0d result out of order", p);
     end
 
-    // The accept event lags the accept by one cycle, as do both counts
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        in_flight     <= 0;
-        credits_taken <= 0;
+        in_flight <= 0;
       end else begin
-        in_flight     <= in_flight + int'(fe_regs_accept[p]) - int'(lookup_rsp_valid[p]);
-        credits_taken <= credits_taken + int'(fe_regs_accept[p]) - int'(lookup_credit_return[p]);
+        in_flight <= in_flight + int'(fe_regs_accept[p]) - int'(lookup_rsp_valid[p]);
       end
     end
 
@@ -94,33 +90,10 @@ module chn_lpm6_top_chk
       $error("port %0d has %0d lookups in flight, over its %0d credits", p, in_flight, CREDITS);
     end
 
-    // Every credit of the port out
-    c_credits_out :
-    cover property (credits_taken == CREDITS);
-
     // No disable condition, because the cover watches the reset itself
     c_reset_in_flight :
     cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(in_flight != 0));
   end
-
-  // ===========================================================================
-  // Reset points
-  // ===========================================================================
-
-  // The accept event is registered, so a lookup accepted in the first cycle
-  // of ready shows one cycle later
-  logic ready_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_seen_q <= 1'b0;
-    end else if (lookup_req_ready != '0) begin
-      ready_seen_q <= 1'b1;
-    end
-  end
-
-  c_lookup_first_ready :
-  cover property ((fe_regs_accept & $past(lookup_req_ready)) != '0 && !$past(ready_seen_q));
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

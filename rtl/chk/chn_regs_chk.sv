@@ -5,7 +5,8 @@
 module chn_regs_chk
   import chn_pkg::*;
 #(
-    parameter bit RPF = 1'b0
+    parameter bit RPF  = 1'b0,
+    parameter bit IPV6 = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -131,6 +132,26 @@ module chn_regs_chk
 
   c_nh_port_write :
   cover property (@(posedge clk) disable iff (!rst_n) regs_nhport_req_valid && regs_nhport_req_write);
+
+  // ===========================================================================
+  // IPv6 engine cover points
+  // ===========================================================================
+
+  // Set only by the IPv6 engine's bind, so the IPv4 runs carry none of these
+  // points. An IPv6 access waits only on a pool query whose selection settles.
+  if (IPV6) begin : g_lpm6
+    c6_apb_wait :
+    cover property (@(posedge clk) disable iff (!rst_n) apb_access && !apb_pready);
+
+    c6_apb_error :
+    cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && apb_pslverr);
+
+    c6_apb_first_cycle :
+    cover property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pready && !$past(rst_n));
+
+    c6_apb_held_in_reset :
+    cover property (@(posedge clk) !rst_n && apb_access);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
