@@ -6,6 +6,9 @@ import bisect
 import ipaddress
 import random
 
+import cocotb
+from cocotb.triggers import RisingEdge
+
 from chn_lpm6_env import CREDITS, LATENCY, Lpm6Env, add, delete, modify
 from chn_lpm6_model import (
     CODE_FULL,
@@ -17,6 +20,7 @@ from chn_lpm6_model import (
     OP_DELETE,
     OP_MODIFY,
     Command,
+    PoolState,
     format_prefix,
     pool_name,
 )
@@ -24,14 +28,15 @@ from chn_lpm6_model import registers as reg
 from chn_lpm6_model.pools import ownable_pages
 from chn_routes6 import SEEDS, Churn, below, near_misses, route_addresses, small_table
 
-OK_ONLY      = (CODE_OK,)
-DECIDED      = (CODE_OK, CODE_QUOTA, CODE_FULL)
-SETTLE       = 200
-UPDATE_LIMIT = 16000
-SHARE_LIMIT  = 7 / 8
-WAIT_LIMIT   = 8
-MERGE_LIMIT  = 200000
-ROUTES_MASK  = 0x3FFFF
+OK_ONLY         = (CODE_OK,)
+DECIDED         = (CODE_OK, CODE_QUOTA, CODE_FULL)
+SETTLE          = 200
+UPDATE_LIMIT    = 16000
+SHARE_LIMIT     = 7 / 8
+WAIT_LIMIT      = 8
+MERGE_LIMIT     = 200000
+ROUTES_MASK     = 0x3FFFF
+STALL_MALFORMED = 6
 
 # Terms of the specification's retire bound at MERGE_SHARE 8
 MERGE_CYCLES  = 3550
@@ -289,6 +294,18 @@ async def init_registers(dut):
 # -----------------------------------------------------------------------------
 # 2. Commands
 # -----------------------------------------------------------------------------
+
+
+async def pool_query_wait(dut):
+    """Each pool read through a POOL_FREE read issued right behind its POOL_SELECT write, on an empty table."""
+    env = await start(dut, "corners")
+    state = PoolState.empty(env.num_vrf, env.pool_shift)
+    for pool in range(NUM_POOLS):
+        env.apb.write_nowait(reg.POOL_SELECT, reg.pool_select(pool, pool % env.num_vrf))
+        free = await env.apb.read(reg.POOL_FREE) & 0x1FFF
+        if free != state.free[pool]:
+            env.error(f"{pool_name(pool)}: POOL_FREE read behind its select returned {free}, expected {state.free[pool]}")
+    await finish(env)
 
 
 async def command_errors(dut):
@@ -585,6 +602,26 @@ async def dense_rewrite_stage15(dut, hosts=10):
     commands += [delete(0, 128, block | last) for last in lasts[::2]]
     commands += [add(0, 120, block, 90)] + [delete(0, 128, block | last) for last in lasts[1::2]]
     await corner_run(env, generator, keys, commands, gap=(0, 60))
+    await at_rest(env)
+    await finish(env)
+
+
+async def stage15_dense_steps(dut, hosts=12):
+    """Hosts of one /120 merged one at a time, so its stage-15 chunk is rebuilt sparse to dense and back."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 24)
+    block = net("2001:db8:78::100/120")[1]
+    keys = [(0, 128, block | last) for last in generator.sample(range(256), hosts)]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=3)))
+    await env.cycles(SETTLE)
+    commits = []
+    for index, key in enumerate(keys):
+        commits += await send_all(env, [add(*key, 40 + index)])
+        await env.wait_merged()
+    for key in keys:
+        commits += await send_all(env, [delete(*key)])
+        await env.wait_merged()
+    await windows_covered(env, commits)
     await at_rest(env)
     await finish(env)
 
@@ -1011,6 +1048,46 @@ async def reset_first_cycle(dut):
             if not state.transfer_at_ready:
                 env.error(f"port {port}: the request offered when ready rose did not transfer in that cycle")
     await env.cycles(200)
+    await finish(env)
+
+
+async def reset_status_held(dut):
+    """Statuses held until cmd_tready falls, a reset while decided ones wait, then reads started in reset."""
+    env = await start(dut, "reset")
+    generator = random.Random(SEEDS["reset"] + 3)
+    site = net("2001:db8:6::/48")[1]
+    keys = [(0, 48, site), (1, 64, site | 1 << 64), (1, 64, site | 2 << 64)]
+    await load(env, {keys[0]: 160})
+    env.all_ports(address_source(generator, probe_addresses(generator, keys)), valid_rate=0.3)
+
+    # Immediate answers fill their queue, so the next command waits for cmd_tready
+    env.sts.pause = True
+    for _ in range(STALL_MALFORMED):
+        await env.send(Command(0, 0, 64, site, 1), expect=(CODE_MALFORMED,), fallback=False, wait=False)
+    await env.cycles(100)
+    env.sts.pause = False
+    await env.drain_commands()
+
+    # Decided adds whose statuses never transfer never commit
+    env.sts.pause = True
+    for index in range(3):
+        await env.send(add(1, 64, site | (index + 1) << 64, 161 + index), expect=DECIDED, wait=False)
+    await env.cycles(100)
+    await env.reset(cycles=3)
+    env.sts.pause = False
+    await env.send(add(1, 64, site | 2 << 64, 170), expect=OK_ONLY)
+
+    for cycles in (4, 7):
+        reset = cocotb.start_soon(env.reset(cycles=cycles, wait_ready=False))
+        await RisingEdge(dut.clk)
+        value = await env.apb.read(reg.ID)
+        if value != env.map[reg.ID].reset:
+            env.error(f"ID read across reset returned 0x{value:x}")
+        await reset
+        await env.wait_ready()
+        await check_reset_values(env, (reg.VRF_ENABLE, reg.DELTA_OCC))
+        await env.send(add(0, 48, site, 171 + cycles), expect=OK_ONLY)
+    await env.cycles(LATENCY + SETTLE)
     await finish(env)
 
 

@@ -12,6 +12,11 @@ async def test_init_registers(dut):
     await cases.init_registers(dut)
 
 
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_pool_query_wait(dut):
+    await cases.pool_query_wait(dut)
+
+
 @cocotb.test(timeout_time=600, timeout_unit="us")
 async def test_command_errors(dut):
     await cases.command_errors(dut)
@@ -78,6 +83,11 @@ async def test_dense_rewrite_stage15(dut):
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_stage15_dense_steps(dut):
+    await cases.stage15_dense_steps(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
 async def test_delete_with_specifics(dut):
     await cases.delete_with_specifics(dut)
 
@@ -140,6 +150,11 @@ async def test_reset_mid_merge(dut):
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_reset_first_cycle(dut):
     await cases.reset_first_cycle(dut)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_reset_status_held(dut):
+    await cases.reset_status_held(dut)
 
 
 @cocotb.test(timeout_time=1500, timeout_unit="us")
