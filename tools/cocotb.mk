@@ -10,12 +10,29 @@
 # and the exit code. A crash, a time-out or a missing file is a failure.
 
 COCOTB_DIR        := $(BUILD)/cocotb
+
+# Each query below starts Python, about 2 CPU-seconds for the six, so the
+# first make exports the answers and every sub-make and mutant copy takes them
+# from the environment. An empty answer is asked again.
+ifndef COCOTB_PYTHON
 COCOTB_PYTHON     := $(shell cocotb-config --python-bin 2>/dev/null)
+endif
+ifndef COCOTB_LIB_DIR
 COCOTB_LIB_DIR    := $(shell cocotb-config --lib-dir 2>/dev/null)
+endif
+ifndef COCOTB_VPI
 COCOTB_VPI        := $(shell cocotb-config --lib-name-path vpi icarus 2>/dev/null)
+endif
+ifndef COCOTB_SHARE
 COCOTB_SHARE      := $(shell cocotb-config --share 2>/dev/null)
+endif
+ifndef COCOTB_LIBPYTHON
 COCOTB_LIBPYTHON  := $(shell cocotb-config --libpython 2>/dev/null)
+endif
+ifndef COCOTB_ENTRY
 COCOTB_ENTRY      := $(shell cd / && $(COCOTB_PYTHON) -m cocotb_tools.config --pygpi-entry-point 2>/dev/null)
+endif
+export COCOTB_PYTHON COCOTB_LIB_DIR COCOTB_VPI COCOTB_SHARE COCOTB_LIBPYTHON COCOTB_ENTRY
 COCOTB_SEED       ?= 1
 COCOTB_TIMEOUT    ?= 3600
 COCOTB_RANDOM_SEEDS ?= --two-state=random:7
