@@ -1,6 +1,11 @@
 [options]
 mode bmc
-depth 60
+# Eight pushes fill the queue in cycles 1 to 8 and leave after the 34-cycle
+# delay in cycles 35 to 42, while pushes from cycle 36 refill the freed slots.
+# In cycle 43 the first refilled slot is at the head again, seven cycles after
+# its push, so every slot has been reused with both pointers wrapped, and an
+# early or changed pop of a reused entry falls within depth 44.
+depth 44
 
 [engines]
 abc bmc3
