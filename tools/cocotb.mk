@@ -125,8 +125,9 @@ $(foreach build,$(COCOTB_BUILDS),$(eval $(call cocotb_build,$(build))))
 # -----------------------------------------------------------------------------
 
 # The suite sizes its long measurement runs to reach each figure once. The
-# tests named in COCOTB_RECORD_<build> run again here with CHN_RECORD=1, at the
-# length of the figures of record, outside CI under make capacity.
+# tests named in COCOTB_RECORD_<build> run here with CHN_RECORD=1, at the
+# length of the figures of record, outside CI under make capacity. rpf2's
+# repeats of lpm4 runs are named there too and run only here.
 COCOTB_RECORD_DIR     := $(BUILD)/cocotb_record
 COCOTB_RECORD_RESULTS := $(foreach build,$(COCOTB_BUILDS),$(if $(COCOTB_RECORD_$(build)),$(COCOTB_RECORD_DIR)/$(build)/results.xml))
 
