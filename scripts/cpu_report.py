@@ -19,6 +19,14 @@ def read_times(path):
     return tuple(float(field) for field in fields)
 
 
+# Make target of each top folder of the build tree
+TARGETS = {"cocotb": "test", "test": "test", "coverage": "coverage", "cocotb_record": "capacity"}
+
+
+def target_of(suite):
+    return TARGETS.get(suite.split("/")[0], "other")
+
+
 def run_of(path, root):
     # A run folder holds cpu.txt, or cpu_<step>.txt, and a unit bench its <unit>.cpu
     relative = path.relative_to(root)
@@ -56,11 +64,20 @@ def main():
         runs.append((user + system, suite, run))
 
     # Suites
-    print(f"{'suite':<36} {'runs':>5} {'cpu min':>9} {'wall min':>9}")
+    print(f"{'suite':<36} {'target':<9} {'runs':>5} {'cpu min':>9} {'wall min':>9}")
     for suite, (count, cpu, wall) in sorted(suites.items(), key=lambda item: -item[1][1]):
-        print(f"{suite:<36} {count:>5} {cpu / 60:>9.2f} {wall / 60:>9.2f}")
+        print(f"{suite:<36} {target_of(suite):<9} {count:>5} {cpu / 60:>9.2f} {wall / 60:>9.2f}")
+
+    # Make targets
+    targets = defaultdict(lambda: [0, 0.0])
+    for cpu, suite, _ in runs:
+        targets[target_of(suite)][0] += 1
+        targets[target_of(suite)][1] += cpu
+    print()
+    for target, (count, cpu) in sorted(targets.items(), key=lambda item: -item[1][1]):
+        print(f"{target:<46} {count:>5} {cpu / 60:>9.2f}")
     total = sum(cpu for cpu, _, _ in runs)
-    print(f"{'all':<36} {len(runs):>5} {total / 60:>9.2f}")
+    print(f"{'all':<46} {len(runs):>5} {total / 60:>9.2f}")
     if unfinished:
         print(f"not finished, so not counted: {' '.join(unfinished)}")
 
