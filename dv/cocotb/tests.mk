@@ -29,7 +29,7 @@ COVERAGE_SKIP_lpm4 := test_sustained_churn test_long_with_vrf_burst test_share_i
                       test_pool_fragment test_pool_reserve_lf3 test_short_prefix_latency test_pool_near_limits \
                       test_pool_long_delete test_mc_withdraw test_short_route_quota test_churn test_mc_reuse \
                       test_delete_shadow test_update_latency test_pool_reserve_c2 test_pool_reserve_lf2
-COVERAGE_SKIP_rpf2 := test_long_with_vrf_burst test_share_in_long_merge
+COVERAGE_SKIP_rpf2 := test_share_in_long_merge
 
 # Runs that take longest, started first, in the order of their last measured
 # times
@@ -38,7 +38,7 @@ COCOTB_SLOW_lpm4 := test_pool_reserve_lf2 test_sustained_churn test_pool_limit_f
                     test_share_in_long_merge test_pool_fragment test_short_prefix_latency test_long_over_chunks \
                     test_pool_near_limits test_pool_reserve_lf1 test_pc_early_step test_pool_long_delete test_churn \
                     test_short_route_quota
-COCOTB_SLOW_rpf2 := test_long_with_vrf_burst test_share_in_long_merge test_churn
+COCOTB_SLOW_rpf2 := test_share_in_long_merge test_churn
 
 # Runs of record under make capacity, with their long measurement runs at the
 # length of the figures of record. The test lists add rpf2's repeats of lpm4
