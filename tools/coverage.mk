@@ -37,6 +37,17 @@ COVERAGE_UNIT_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
+# Verilator's runtime compiles alike for every model of one kind, for about
+# 40 CPU-seconds a model. The first cocotb model and the first unit bench
+# compile it, and every other model of their kind copies its objects before
+# its own compile, which then leaves them be. The wait is order-only, so that
+# a model is never rebuilt for the first one's time stamp.
+COVERAGE_FIRST_BUILD := $(firstword $(COVERAGE_BUILDS))
+COVERAGE_FIRST_UNIT  := $(firstword $(COVERAGE_UNITS))
+
+# $(1) folder of the first model, $(2) folder of this model
+coverage_runtime = cp $(1)/verilated*.o $(1)/verilated*.d $(2)/
+
 # COVERAGE_SKIP_<build>, set with the test lists, names long runs left out here
 COVERAGE_COCOTB_RUNS := $(foreach build,$(COVERAGE_BUILDS),$(foreach test,$(filter-out $(COVERAGE_SKIP_$(build)),\
                           $(call cocotb_order,$(build))),cocotb/$(build)/$(test)))
@@ -62,7 +73,8 @@ COVERAGE_COVERS := $(COVERAGE_DIR)/covers.txt
 
 # $(1) build
 define coverage_cocotb
-$(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
+$(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES) \
+  | $(if $(filter-out $(COVERAGE_FIRST_BUILD),$(1)),$(COVERAGE_DIR)/cocotb/$(COVERAGE_FIRST_BUILD)/model/Vtop)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) model"
@@ -71,6 +83,7 @@ $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES)
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not verilate"; exit 1; }
+	$(if $(filter-out $(COVERAGE_FIRST_BUILD),$(1)),@$(call coverage_runtime,$(COVERAGE_DIR)/cocotb/$(COVERAGE_FIRST_BUILD)/model,$$(@D)))
 	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk \
 	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
@@ -95,13 +108,15 @@ $(foreach build,$(COVERAGE_BUILDS),$(eval $(call coverage_cocotb,$(build))))
 
 # $(1) unit
 define coverage_unit
-$(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)/*)
+$(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)/*) \
+  | $(if $(filter-out $(COVERAGE_FIRST_UNIT),$(1)),$(COVERAGE_DIR)/unit/$(COVERAGE_FIRST_UNIT)/model/Vtb)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "coverage: compiling the $(1) bench"
 	@TIMEFORMAT='%U %S %R'; { time $(VERILATOR) $(COVERAGE_UNIT_ARGS) -Mdir $$(@D) -f dv/unit/$(1)/tb.f \
 	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
+	$(if $(filter-out $(COVERAGE_FIRST_UNIT),$(1)),@$(call coverage_runtime,$(COVERAGE_DIR)/unit/$(COVERAGE_FIRST_UNIT)/model,$$(@D)))
 	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk $(COVERAGE_UNIT_OPT) \
 	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
