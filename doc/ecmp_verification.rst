@@ -416,3 +416,46 @@ test that the review record names.
      - A frame of several beats is answered once, early.
      - ``test_command_errors``, maintenance engine unit testbench
      - ``chn_ecmp_maint_chk.c_malformed_frame``
+
+4. Runs and Processor Time
+==========================
+
+The resolver's checks run under the make targets below, with the runs of the
+Chinle-LPM Verification Plan (section 4). The top-level suite runs on the
+simulator in ``make test`` and again on Verilator in ``make coverage``, less
+the runs named in ``COVERAGE_SKIP_ecmp``. Its coverage model takes the
+Verilator runtime compiled for the lpm4 model, and the maintenance engine
+testbench takes the one compiled for the first unit testbench.
+
+The processor times below are user plus system time. The figures marked CI
+come from the last full ``.ci/run`` on a quiet 8-core machine, summed by
+``make cpu-report``. The proofs were timed alone with ``make formal``'s job
+files on the shared 8-core machine while other jobs loaded it, three side by
+side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12 20
+
+   * - Target
+     - Runs
+     - Count
+     - CPU minutes
+   * - ``test``
+     - top-level suite
+     - 17
+     - 3.7 (CI)
+   * - ``formal``
+     - command order proof, depth 35 after initialization
+     - 1
+     - 6.0 (360 s)
+   * - ``formal``
+     - region allocator proof, depth 48 from reset
+     - 1
+     - 4.2 (255 s)
+   * - ``mutants``
+     - 15 rows, each against the test of its row; row 43 runs
+       ``test_cover_table_full``, which catches it sooner than
+       ``test_every_group_live``
+     - 15
+     - not measured whole

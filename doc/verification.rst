@@ -703,3 +703,100 @@ named targets measure, so they have no cover point.
        each against the corrected update-time formula.
      - ``make capacity``
      - none
+
+4. Runs and Processor Time
+==========================
+
+The methods of section 1 run under the make targets below. The top-level
+suites run on the simulator in ``make test``, and the coverage runs repeat
+them on Verilator less the runs named in ``COVERAGE_SKIP_<build>``. rpf2 runs
+its own tests, ``test_churn`` and ``test_share_in_long_merge``, whose floor
+allows for a source and destination pair straddling a window edge. Its
+repeats of the lpm4 reserve runs, ``test_long_over_chunks``,
+``test_long_with_vrf_burst`` and ``test_sustained_churn`` run with the runs of
+record under ``make capacity``, outside CI, because they differ from the lpm4
+runs only in the lookup ports. The Verilator runtime is compiled once for the
+cocotb models and once for the unit testbenches, and the other models copy it.
+
+The processor times below are user plus system time. The figures marked CI
+come from the last full ``.ci/run`` on a quiet 8-core machine, summed by
+``make cpu-report``. The others were measured with the named target on the
+shared 8-core machine while other jobs loaded it, which makes them higher
+than on a quiet machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 12 20
+
+   * - Target
+     - Runs
+     - Count
+     - CPU minutes
+   * - ``test``
+     - lpm4 top-level suite
+     - 54
+     - 40.2 (CI)
+   * - ``test``
+     - rpf2 top-level suite
+     - 11
+     - 9.9 (``cocotb-rpf2``, without its runs from random state),
+       17.0 for 16 runs before (CI)
+   * - ``test``
+     - runs from random state of lpm4, rpf2, the ECMP resolver and lpm6
+     - 8
+     - 1.5 (CI)
+   * - ``test``
+     - unit testbenches of every block
+     - 13
+     - 1.5 (CI)
+   * - ``coverage``
+     - coverage runs and models of lpm4, rpf2 and the ECMP resolver, before
+       the models shared the Verilator runtime
+     - 86
+     - 34.2 (CI)
+   * - ``formal``
+     - the proofs of ``formal/alloc`` and ``formal/fe``, listed below
+     - 6
+     - 29.9 (each proof alone)
+   * - ``mutants``
+     - the 38 rows of the LPM, each against the test of its row
+     - 38
+     - not measured whole; three rows took 10.4 CPU-seconds with cocotb's
+       configuration passed to the sub-makes, against 16.3 before
+   * - ``capacity``
+     - runs of record and rpf2's repeats of lpm4 runs, outside CI
+     - 6
+     - not measured whole; four of rpf2's five repeats took 21.8
+       (``cocotb-rpf2`` before the move), and the run over chunks was
+       stopped before its end
+
+The proofs are listed below with the processor time of each, timed alone by
+its job file with three proofs running side by side. The reclaim queue proof
+runs to depth 44, the cycle in which the first reused slot of a full queue
+reaches the head before its delay, as its job file explains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Proof
+     - Depth
+     - CPU seconds
+   * - ``formal/alloc/alloc``
+     - 36
+     - 515
+   * - ``formal/alloc/alloc_cover`` (cover)
+     - 48
+     - 205
+   * - ``formal/alloc/pool``
+     - 24
+     - 332
+   * - ``formal/alloc/reclaim``
+     - 44
+     - 46 (at depth 60: more than 1,015, stopped in cycle 58)
+   * - ``formal/fe/fe_progress_lpm4``
+     - 40
+     - 542
+   * - ``formal/fe/fe_progress_rpf2``
+     - 40
+     - 152
