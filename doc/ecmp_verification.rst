@@ -417,7 +417,6 @@ test that the review record names.
      - ``test_command_errors``, maintenance engine unit testbench
      - ``chn_ecmp_maint_chk.c_malformed_frame``
 
-<<<<<<< ours
 4. Unit Testbench
 =================
 
@@ -468,8 +467,8 @@ closed. That version also drew its stimulus with ``$urandom``, whose numbers
 differ between simulators, changed settings at the rising edge that the
 clocked processes read, and let the status judge and the cases meet at the
 falling edge in an undefined order.
-=======
-4. Runs and Processor Time
+
+5. Runs and Processor Time
 ==========================
 
 The resolver's checks run under the make targets below, with the runs of the
@@ -511,4 +510,3 @@ side.
        ``test_every_group_live``
      - 15
      - not measured whole
->>>>>>> theirs
