@@ -6,6 +6,7 @@ module chn_lpm6_upd_formal
   import chn_pkg::*;
   import chn_lpm6_pkg::*;
   import chn_delta_pkg::DECIDE_LATENCY;
+  import chn_lpm6_formal_pkg::*;
 #(
     parameter int unsigned NUM_VRF = 2
 ) (
@@ -25,17 +26,7 @@ module chn_lpm6_upd_formal
   // Sizes
   // ===========================================================================
 
-  // Charge request to done pulse of the allocator, as its stage count gives
-  localparam int unsigned CHARGE_LATENCY = 8;
-
-  // One decision, pick to the next pick, in cycles that the status stream
-  // does not stall: pick, load, the delta decision, the charge, one immediate
-  // answer ahead of the decided status, and its transfer
-  localparam int unsigned DECISION_CYCLES = 2 + DECIDE_LATENCY + 1 + CHARGE_LATENCY + 1 + 2 + 1;
-
-  // A VRF that waits sees at most one decision of every other VRF, and the
-  // end of the decision that was running when it began to wait
-  localparam int unsigned WAIT_BOUND = NUM_VRF * DECISION_CYCLES;
+  localparam int unsigned WAIT_BOUND = wait_bound(NUM_VRF);
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int unsigned PICKS_W = $clog2(NUM_VRF + 1);
 

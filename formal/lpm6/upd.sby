@@ -14,7 +14,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top chn_lpm6_upd_formal chn_pkg.sv chn_lpm6_pkg.sv chn_delta_pkg.sv chn_fifo.sv chn_cmd_check.sv chn_cmd_parse.sv chn_lpm6_cmd_parse.sv chn_upd_proc.sv chn_lpm6_rr_count.sv chn_lpm6_upd_formal.sv
+read_slang -D SYNTHESIS --top chn_lpm6_upd_formal chn_pkg.sv chn_lpm6_pkg.sv chn_delta_pkg.sv chn_fifo.sv chn_cmd_check.sv chn_cmd_parse.sv chn_lpm6_cmd_parse.sv chn_upd_proc.sv chn_lpm6_formal_pkg.sv chn_lpm6_rr_count.sv chn_lpm6_upd_formal.sv
 prep -top chn_lpm6_upd_formal
 
 [files]
@@ -26,5 +26,6 @@ rtl/update/chn_cmd_check.sv
 rtl/update/chn_cmd_parse.sv
 rtl/lpm6/chn_lpm6_cmd_parse.sv
 rtl/update/chn_upd_proc.sv
+rtl/chk/chn_lpm6_formal_pkg.sv
 rtl/chk/chn_lpm6_rr_count.sv
 formal/lpm6/chn_lpm6_upd_formal.sv

@@ -5,6 +5,7 @@
 module chn_lpm6_upd_formal_chk
   import chn_pkg::VRF_W;
   import chn_delta_pkg::DECIDE_LATENCY;
+  import chn_lpm6_formal_pkg::*;
 #(
     parameter int unsigned NUM_VRF = 16
 ) (
@@ -25,9 +26,7 @@ module chn_lpm6_upd_formal_chk
   // Bound
   // ===========================================================================
 
-  localparam int unsigned CHARGE_LATENCY = 8;
-  localparam int unsigned DECISION_CYCLES = 2 + DECIDE_LATENCY + 1 + CHARGE_LATENCY + 1 + 2 + 1;
-  localparam int unsigned WAIT_BOUND = NUM_VRF * DECISION_CYCLES;
+  localparam int unsigned WAIT_BOUND = wait_bound(NUM_VRF);
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int unsigned PICKS_W = $clog2(NUM_VRF + 1);
 
