@@ -168,8 +168,8 @@ are listed below.
      - After each step every short entry then pending is merged whole before
        the next step. The bound is stated as a formula in the entries ahead
        (interface specification, section 9).
-     - ``test_long_with_vrf_burst`` and ``test_sustained_churn`` (both
-       builds), merge engine unit testbench (step and retirement bounds), and
+     - ``test_long_with_vrf_burst`` and ``test_sustained_churn`` (lpm4 in
+       ``make test``, rpf2 under ``make capacity``), merge engine unit testbench (step and retirement bounds), and
        ``make capacity`` (a /17 in each of 15 VRFs while a /1 is merged in
        the full build, worst retirement against the bound)
    * - RV-2
@@ -181,8 +181,9 @@ are listed below.
        reserve and the VRF keeps the lent one. Otherwise the node is copied
        back into the VRF's own pages.
      - ``test_pool_reserve_lf1`` and ``test_pool_reserve_lf3`` (lpm4),
-       ``test_pool_reserve_c2`` and ``test_pool_reserve_lf2`` (both builds,
-       copy-back of a chunk and of a level-2 segment), allocator and
+       ``test_pool_reserve_c2`` and ``test_pool_reserve_lf2`` (lpm4 in
+       ``make test``, rpf2 under ``make capacity``, copy-back of a chunk and
+       of a level-2 segment), allocator and
        copy-back unit testbenches
    * - RV-3
      - A long delete borrowed the LF1 reserve, was suspended, and a short
