@@ -39,11 +39,16 @@ The units that the IPv4 engine's types do not tie to 32-bit addresses are
 shared with it as they are: the port queue, the deficit share and the arbiter
 of the front end, the FIFO, the RAM wrapper, the reset synchronizer, the
 delay line, the counter, the popcount, the delta buffer's free-entry search
-and the allocator pool. The allocator (``chn_alloc`` with its charge and
-reclaim units) is shared through parameters for the pool count and layout,
-the request types and the widths, and its ``PAGE_QUOTA`` parameter selects
-the IPv6 quota rule. The other units are written for the IPv6 engine, and
-take the IPv4 units' protocols unchanged.
+and the allocator pool. The front end (``chn_fe``), the level-1, chunk and
+resolve stages, the update processor with the command check, the delta
+buffer, match and offer, the register core (``chn_regs_core`` and
+``chn_regs_access``), the merge builder and the merge request queues
+(``chn_merge_ramq``) are the IPv4 engine's units, shared through type and
+width parameters. The allocator (``chn_alloc`` with its charge and reclaim
+units) is shared the same way, and its ``PAGE_QUOTA`` parameter selects the
+IPv6 quota rule. The two-beat command parser, the merge engine's walk, node
+reads, commit and store, and the register map are written for the IPv6
+engine, and take the IPv4 units' protocols unchanged.
 
 2. Lookup Pipeline
 ==================

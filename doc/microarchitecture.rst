@@ -49,8 +49,8 @@ The units and the modules that implement them are listed below.
      - ``chn_alloc``
      - buddy pools, pages, holds, merge reserve, reclaim queue
    * - Registers
-     - ``chn_regs``
-     - APB4 register file and counters
+     - ``chn_regs``, ``chn_regs_core``, ``chn_regs_access``
+     - APB4 access phase, register file and counters
    * - Wrappers
      - ``chn_ram_sp``, ``chn_fifo``, ``chn_reset_sync``, ``chn_delay``
      - none
@@ -773,6 +773,10 @@ simulation.
    * - Balance
      - owned pages plus free pages plus a lent reserve page equal the usable
        pages of every pool
+   * - Charge rule
+     - every charge answer equals the code that the memory quota rule of the
+       interface specification (section 5.7) gives for the counts of the
+       cycle in which the charge reads them
 
 Two bounded proofs cover the same ownership properties on small pools. The
 pool proof runs one pool of 16 words in 4-word pages for 2 VRFs, with every
