@@ -268,6 +268,9 @@ PNR_UNRESET_lpm4 := chn_delta_find
 
 PNR_PARAMS_chn_delta_offer := NUM_VRF=2
 
+PNR_FILES_lpm6   := rtl/lpm6.f
+PNR_PARAMS_lpm6  := $(REDUCED_PARAMS_lpm6)
+
 PNR_TOP_ecmp     := chn_ecmp_top
 PNR_FILES_ecmp   := rtl/ecmp.f
 PNR_PARAMS_ecmp  :=
@@ -398,20 +401,23 @@ $(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
 	@touch $@
 
 # -----------------------------------------------------------------------------
-# Netlist simulations of the reduced lpm4
+# Netlist simulations of the reduced lpm4 and lpm6
 # -----------------------------------------------------------------------------
 
-# The synthesized netlist runs a reset from unknown state, and replays
-# test_small_table. That test runs on the RTL with a recorder, which writes
-# the inputs of every cycle and the model's prediction of every lookup result
-# (never an output of the design). A plain testbench then drives the netlist
-# with the inputs and checks each result against the prediction. An unknown
-# value on a control output, or on data while its valid is high, fails both
-# runs.
+# The synthesized netlist runs a reset from unknown state, and replays its
+# build's test_small_table. That test runs on the RTL with a recorder, which
+# writes the inputs of every cycle and the model's prediction of every lookup
+# result (never an output of the design). A plain testbench then drives the
+# netlist with the inputs and checks each result against the prediction. An
+# unknown value on a control output, or on data while its valid is high,
+# fails both runs.
 GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_DIR     ?= $(PNR_DIR)/gate
+GATE_BUILD   ?= $(if $(filter lpm6,$(PNR_BUILD)),lpm6,lpm4)
 GATE_TEST    := test_small_table
-GATE_LISTS   := dv/gate/gate.f
+GATE_LISTS   := $(if $(filter lpm6,$(GATE_BUILD)),dv/gate/lpm6.f,dv/gate/gate.f)
+GATE_FILES   := $(PNR_FILES_$(GATE_BUILD)) $(call sim_list_of,$(GATE_BUILD))
+GATE_PARAMS  := $(PNR_PARAMS_$(GATE_BUILD))
 GATE_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
                 $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
@@ -445,10 +451,10 @@ $(GATE_DIR)/reset_x.ok:
 # The recording run's results file and exit code decide, as in the suite
 $(GATE_DIR)/record.ok:
 	@mkdir -p $(GATE_DIR)/record
-	@echo "gate: $(GATE_TEST) on the RTL, recorded"
-	@$(call gate_record,$(PNR_FILES_lpm4) $(SIM_LIST),$(PNR_PARAMS_lpm4),$(GATE_TEST),$(GATE_DIR)/record/results.xml,$(GATE_DIR)/record) \
+	@echo "gate: $(GATE_BUILD) $(GATE_TEST) on the RTL, recorded"
+	@$(call gate_record,$(GATE_BUILD),$(GATE_FILES),$(GATE_PARAMS),$(GATE_TEST),$(GATE_DIR)/record/results.xml,$(GATE_DIR)/record) \
 	  > $(GATE_DIR)/record/sim.log 2>&1; echo $$? > $(GATE_DIR)/record/sim.rc
-	@$(PYTHON) dv/cocotb/merge_results.py --build lpm4_rtl --out $(GATE_DIR)/record/merged.xml \
+	@$(PYTHON) dv/cocotb/merge_results.py --build $(GATE_BUILD)_rtl --out $(GATE_DIR)/record/merged.xml \
 	  $(GATE_TEST)=$(GATE_DIR)/record/results.xml | tee $(GATE_DIR)/record/summary.txt
 	@! grep -q '^FAIL' $(GATE_DIR)/record/summary.txt
 	@test -s $(GATE_DIR)/record/stimulus.txt || { echo "gate: no stimulus recorded"; exit 1; }

@@ -1,9 +1,19 @@
 // =============================================================================
-// chn_gate_bind.sv : unknown-value checker on the lpm4 netlist
+// chn_gate_bind.sv : unknown-value checker on the LPM netlist
 // =============================================================================
 
-bind chn_lpm4_top chn_gate_x_chk #(
-    .NUM_PORTS(4)
+// CHN_LPM6 binds the checker into the IPv6 engine in place of lpm4
+`ifdef CHN_LPM6
+`define CHN_GATE_BOUND chn_lpm6_top
+`define CHN_GATE_LEN_W chn_lpm6_pkg::L6_LEN_W
+`else
+`define CHN_GATE_BOUND chn_lpm4_top
+`define CHN_GATE_LEN_W chn_pkg::LEN_W
+`endif
+
+bind `CHN_GATE_BOUND chn_gate_x_chk #(
+    .NUM_PORTS(4),
+    .RSP_LEN_W(`CHN_GATE_LEN_W)
 ) u_gate_x_chk (
     .clk             (clk),
     .rst_n           (rst_n),

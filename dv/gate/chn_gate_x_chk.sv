@@ -1,11 +1,12 @@
 // =============================================================================
-// chn_gate_x_chk.sv : unknown values on the lpm4 netlist ports
+// chn_gate_x_chk.sv : unknown values on the LPM netlist ports
 // =============================================================================
 
 module chn_gate_x_chk
   import chn_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 4
+    parameter int unsigned NUM_PORTS = 4,
+    parameter int unsigned RSP_LEN_W = LEN_W
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -13,7 +14,7 @@ module chn_gate_x_chk
     input logic [NUM_PORTS-1:0]                 lookup_rsp_valid,
     input logic [NUM_PORTS-1:0]                 lookup_rsp_hit,
     input logic [NUM_PORTS-1:0][      NH_W-1:0] lookup_rsp_nh,
-    input logic [NUM_PORTS-1:0][     LEN_W-1:0] lookup_rsp_len,
+    input logic [NUM_PORTS-1:0][ RSP_LEN_W-1:0] lookup_rsp_len,
     input logic [NUM_PORTS-1:0][     TAG_W-1:0] lookup_rsp_tag,
     input logic                                 cmd_tready,
     input logic                                 sts_tvalid,

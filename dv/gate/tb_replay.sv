@@ -4,59 +4,73 @@
 
 `timescale 1ns / 1ps
 
+// CHN_LPM6 selects the IPv6 engine in place of the lpm4 build
+`ifdef CHN_LPM6
+`define CHN_GATE_TOP chn_lpm6_top
+`else
+`define CHN_GATE_TOP chn_lpm4_top
+`endif
+
 module tb;
   import chn_pkg::*;
 
+`ifdef CHN_LPM6
+  localparam int unsigned REQ_ADDR_W = chn_lpm6_pkg::L6_ADDR_W;
+  localparam int unsigned RSP_LEN_W = chn_lpm6_pkg::L6_LEN_W;
+`else
+  localparam int unsigned REQ_ADDR_W = ADDR_W;
+  localparam int unsigned RSP_LEN_W = LEN_W;
+`endif
   localparam int unsigned NUM_PORTS = 4;
-  localparam int unsigned STIMULUS_W = 1 + NUM_PORTS * (1 + VRF_W + ADDR_W + TAG_W + 1) + 1 + CMD_DATA_W + 1 + 1 +
-      1 + 1 + 1 + 16 + 32 + 4 + 3;
+  localparam int unsigned STIMULUS_W = 1 + NUM_PORTS * (1 + VRF_W + REQ_ADDR_W + TAG_W + 1) + 1 + CMD_DATA_W + 1 +
+      1 + 1 + 1 + 1 + 16 + 32 + 4 + 3;
   localparam int unsigned ERROR_LIMIT = 20;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             hit;
-    logic [NH_W-1:0]  nh;
-    logic [LEN_W-1:0] len;
+    logic [TAG_W-1:0]     tag;
+    logic                 hit;
+    logic [NH_W-1:0]      nh;
+    logic [RSP_LEN_W-1:0] len;
   } result_t;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic    [ NUM_PORTS-1:0]             lookup_req_valid;
-  logic    [ NUM_PORTS-1:0]             lookup_req_ready;
-  logic    [ NUM_PORTS-1:0][ VRF_W-1:0] lookup_req_vrf;
-  logic    [ NUM_PORTS-1:0][ADDR_W-1:0] lookup_req_addr;
-  logic    [ NUM_PORTS-1:0][ TAG_W-1:0] lookup_req_tag;
-  logic    [ NUM_PORTS-1:0]             lookup_rsp_valid;
-  logic    [ NUM_PORTS-1:0]             lookup_rsp_hit;
-  logic    [ NUM_PORTS-1:0][  NH_W-1:0] lookup_rsp_nh;
-  logic    [ NUM_PORTS-1:0][ LEN_W-1:0] lookup_rsp_len;
-  logic    [ NUM_PORTS-1:0][ TAG_W-1:0] lookup_rsp_tag;
-  logic    [ NUM_PORTS-1:0]             lookup_credit_return;
-  logic                                 cmd_tvalid;
-  logic                                 cmd_tready;
-  logic    [CMD_DATA_W-1:0]             cmd_tdata;
-  logic                                 cmd_tlast;
-  logic                                 sts_tvalid;
-  logic                                 sts_tready;
-  logic    [STS_DATA_W-1:0]             sts_tdata;
-  logic                                 sts_tlast;
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic    [          15:0]             apb_paddr;
-  logic    [          31:0]             apb_pwdata;
-  logic    [           3:0]             apb_pstrb;
-  logic    [           2:0]             apb_pprot;
-  logic    [          31:0]             apb_prdata;
-  logic                                 apb_pready;
-  logic                                 apb_pslverr;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic    [ NUM_PORTS-1:0]                 lookup_req_valid;
+  logic    [ NUM_PORTS-1:0]                 lookup_req_ready;
+  logic    [ NUM_PORTS-1:0][     VRF_W-1:0] lookup_req_vrf;
+  logic    [ NUM_PORTS-1:0][REQ_ADDR_W-1:0] lookup_req_addr;
+  logic    [ NUM_PORTS-1:0][     TAG_W-1:0] lookup_req_tag;
+  logic    [ NUM_PORTS-1:0]                 lookup_rsp_valid;
+  logic    [ NUM_PORTS-1:0]                 lookup_rsp_hit;
+  logic    [ NUM_PORTS-1:0][      NH_W-1:0] lookup_rsp_nh;
+  logic    [ NUM_PORTS-1:0][ RSP_LEN_W-1:0] lookup_rsp_len;
+  logic    [ NUM_PORTS-1:0][     TAG_W-1:0] lookup_rsp_tag;
+  logic    [ NUM_PORTS-1:0]                 lookup_credit_return;
+  logic                                     cmd_tvalid;
+  logic                                     cmd_tready;
+  logic    [CMD_DATA_W-1:0]                 cmd_tdata;
+  logic                                     cmd_tlast;
+  logic                                     sts_tvalid;
+  logic                                     sts_tready;
+  logic    [STS_DATA_W-1:0]                 sts_tdata;
+  logic                                     sts_tlast;
+  logic                                     apb_psel;
+  logic                                     apb_penable;
+  logic                                     apb_pwrite;
+  logic    [          15:0]                 apb_paddr;
+  logic    [          31:0]                 apb_pwdata;
+  logic    [           3:0]                 apb_pstrb;
+  logic    [           2:0]                 apb_pprot;
+  logic    [          31:0]                 apb_prdata;
+  logic                                     apb_pready;
+  logic                                     apb_pslverr;
 
-  logic    [STIMULUS_W-1:0]             stimulus;
-  result_t                              expected             [NUM_PORTS][$];
-  int                                   failures;
-  int                                   results;
-  int                                   cycles;
-  logic                                 done;
+  logic    [STIMULUS_W-1:0]                 stimulus;
+  result_t                                  expected             [NUM_PORTS][$];
+  int                                       failures;
+  int                                       results;
+  int                                       cycles;
+  logic                                     done;
 
   // Same clock as the recording run: high at time 0, 2 ns period
   initial clk = 1'b1;
@@ -66,7 +80,7 @@ module tb;
           cmd_tdata, cmd_tlast, sts_tready, apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb,
           apb_pprot} = stimulus;
 
-  chn_lpm4_top u_dut (
+  `CHN_GATE_TOP u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .lookup_req_valid    (lookup_req_valid),

@@ -1,10 +1,17 @@
 // =============================================================================
-// tb_reset_x.sv : netlist reset from unknown state, lpm4 or ECMP
+// tb_reset_x.sv : netlist reset from unknown state, any block
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-// CHN_ECMP selects the ECMP resolver in place of the lpm4 build
+// CHN_ECMP selects the ECMP resolver and CHN_LPM6 the IPv6 engine in place of
+// the lpm4 build
+`ifdef CHN_LPM6
+`define CHN_GATE_TOP chn_lpm6_top
+`else
+`define CHN_GATE_TOP chn_lpm4_top
+`endif
+
 module tb;
 `ifdef CHN_ECMP
   import chn_ecmp_pkg::*;
@@ -12,10 +19,20 @@ module tb;
   localparam int unsigned REQ_TAG_W = ECMP_TAG_W;
   localparam int unsigned CMD_W = ECMP_CMD_W;
   localparam int unsigned STS_W = ECMP_STS_W;
+`elsif CHN_LPM6
+  import chn_pkg::*;
+  localparam logic [31:0] ID_VALUE = 32'h4348_4E36;
+  localparam int unsigned REQ_TAG_W = TAG_W;
+  localparam int unsigned REQ_ADDR_W = chn_lpm6_pkg::L6_ADDR_W;
+  localparam int unsigned RSP_LEN_W = chn_lpm6_pkg::L6_LEN_W;
+  localparam int unsigned CMD_W = CMD_DATA_W;
+  localparam int unsigned STS_W = STS_DATA_W;
 `else
   import chn_pkg::*;
   localparam logic [31:0] ID_VALUE = 32'h4348_4E4C;
   localparam int unsigned REQ_TAG_W = TAG_W;
+  localparam int unsigned REQ_ADDR_W = ADDR_W;
+  localparam int unsigned RSP_LEN_W = LEN_W;
   localparam int unsigned CMD_W = CMD_DATA_W;
   localparam int unsigned STS_W = STS_DATA_W;
 `endif
@@ -107,16 +124,16 @@ module tb;
       .apb_pslverr         (apb_pslverr)
   );
 `else
-  logic [NUM_PORTS-1:0][ VRF_W-1:0] lookup_req_vrf;
-  logic [NUM_PORTS-1:0][ADDR_W-1:0] lookup_req_addr;
-  logic [NUM_PORTS-1:0]             lookup_rsp_hit;
-  logic [NUM_PORTS-1:0][  NH_W-1:0] lookup_rsp_nh;
-  logic [NUM_PORTS-1:0][ LEN_W-1:0] lookup_rsp_len;
+  logic [NUM_PORTS-1:0][     VRF_W-1:0] lookup_req_vrf;
+  logic [NUM_PORTS-1:0][REQ_ADDR_W-1:0] lookup_req_addr;
+  logic [NUM_PORTS-1:0]                 lookup_rsp_hit;
+  logic [NUM_PORTS-1:0][      NH_W-1:0] lookup_rsp_nh;
+  logic [NUM_PORTS-1:0][ RSP_LEN_W-1:0] lookup_rsp_len;
 
   assign lookup_req_vrf  = '0;
   assign lookup_req_addr = '0;
 
-  chn_lpm4_top u_dut (
+  `CHN_GATE_TOP u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .lookup_req_valid    (lookup_req_valid),

@@ -8,8 +8,17 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import FallingEdge
 
-import chn_cases as cases
 import chn_env
+
+# The build under test picks the case module; both share the scoreboard's expect
+if os.environ.get("CHN_BUILD") == "lpm6":
+    import chn_lpm6_cases as cases
+
+    TIMEOUT_US = 1500
+else:
+    import chn_cases as cases
+
+    TIMEOUT_US = 400
 
 # Input ports in the order of the replay testbench's stimulus word
 INPUTS = (
@@ -41,10 +50,10 @@ async def record_inputs(dut, lines):
         lines.append("".join(str(handle.value) for handle in handles).lower())
 
 
-# Same body as test_small_table of the top-level suite. The model's prediction
-# for every result is written as the scoreboard asks for it, one line a
-# result: port, tag, hit, next hop and length.
-@cocotb.test(timeout_time=400, timeout_unit="us")
+# Same body as test_small_table of the build's top-level suite. The model's
+# prediction for every result is written as the scoreboard asks for it, one
+# line a result: port, tag, hit, next hop and length.
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_small_table(dut):
     folder = Path(os.environ["CHN_REPLAY_DIR"])
     folder.mkdir(parents=True, exist_ok=True)
