@@ -395,11 +395,12 @@ $(PNR_DIR)/unit/%/layout.ok:
 
 # Every unit's figures, each line led by the unit's name
 $(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
-	@failed=0; for flow in $(PNR_DIR)/unit/*/flow; do \
+	@for flow in $(PNR_DIR)/unit/*/flow; do \
 	  unit=$$(basename $$(dirname $$flow)); \
-	  $(PYTHON) scripts/check_layout.py $$flow $(PNR_SDC) | sed "s/^/$$unit: /" || failed=1; \
-	done | tee $(PNR_DIR)/figures.txt; \
-	! grep -q ': FAIL\|: check_layout' $(PNR_DIR)/figures.txt
+	  $(PYTHON) scripts/check_layout.py $$flow $(PNR_SDC) | sed "s/^/$$unit: /" \
+	    || echo "$$unit: FAIL layout check exits $$?"; \
+	done | tee $(PNR_DIR)/figures.txt
+	@! grep -q ': FAIL\|: check_layout' $(PNR_DIR)/figures.txt
 	@touch $@
 
 endif
