@@ -279,13 +279,6 @@ PNR_UNITS_lpm6   := chn_lpm6_fe chn_lpm6_l1_stage chn_lpm6_chunk_stage chn_lpm6_
                     chn_lpm6_delta_buf chn_lpm6_merge chn_lpm6_alloc chn_lpm6_regs $(PNR_ALONE_lpm6)
 PNR_UNRESET_lpm6 := chn_delta_find
 
-# The reduced lpm6 is too large for the router here, so its units are laid
-# out one a run, from the same config and SDC (PNR_LAYOUT_UNITS_<build>; a
-# block with none is laid out whole). The top's own logic, the reset
-# synchronizer and one gate, is left out of the layout.
-PNR_LAYOUT_UNITS_lpm6 := chn_lpm6_resolve chn_lpm6_regs chn_lpm6_upd_proc chn_lpm6_l1_stage chn_lpm6_fe \
-                         chn_lpm6_chunk_stage chn_lpm6_merge chn_lpm6_alloc chn_lpm6_delta_buf
-
 PNR_TOP_ecmp     := chn_ecmp_top
 PNR_FILES_ecmp   := rtl/ecmp.f
 PNR_PARAMS_ecmp  :=
@@ -295,13 +288,14 @@ PNR_ALONE_ecmp   :=
 PNR_UNRESET_ecmp :=
 
 # Wall budget of each equivalence job in seconds, with their own for the
-# delta buffers, the IPv4 entry selection, the IPv6 merge sequencer and
+# delta buffers and their entry selection, the IPv6 merge sequencer and
 # relocation, and the routed netlist
 PNR_BUDGET                      := 1200
 PNR_BUDGET_chn_delta_buf        := 2400
 PNR_BUDGET_chn_delta_offer      := 900
 PNR_BUDGET_chn_delta_find       := 600
 PNR_BUDGET_chn_lpm6_delta_buf   := 2400
+PNR_BUDGET_chn_lpm6_delta_offer := 3600
 PNR_BUDGET_chn_lpm6_merge_seq   := 3600
 PNR_BUDGET_chn_lpm6_merge_reloc := 3600
 PNR_BUDGET_routed               := 2400
@@ -314,7 +308,6 @@ PNR_UNITS   := $(PNR_UNITS_$(PNR_BUILD))
 PNR_ALONE   := $(PNR_ALONE_$(PNR_BUILD))
 PNR_UNRESET := $(PNR_UNRESET_$(PNR_BUILD))
 PNR_CONFIG  := syn/$(PNR_BUILD).mk
-PNR_LAYOUT_UNITS := $(PNR_LAYOUT_UNITS_$(PNR_BUILD))
 
 # Registers without a reset keep their unknown first value in the netlist for
 # as many clocks as the reset is held in the equivalence check, so that no
@@ -352,8 +345,6 @@ $(PNR_DIR)/synth.ok:
 
 # The layout is the longest step, so it takes the first job slot after
 # synthesis, and the equivalence jobs and netlist simulations share the rest
-ifeq ($(strip $(PNR_LAYOUT_UNITS)),)
-
 $(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
 	@echo "pnr: floorplan to routing"
 	@$(call layout_flow,$(PNR_FLOW) DESIGN_NAME=$(PNR_TOP),finish) > $(PNR_DIR)/flow.log 2>&1 \
@@ -363,47 +354,6 @@ $(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
 $(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
 	@$(PYTHON) scripts/check_layout.py $(PNR_DIR)/flow $(PNR_SDC) | tee $(PNR_DIR)/figures.txt
 	@touch $@
-
-else
-
-# Unit by unit: every module of the netlist that is a layout unit or one of
-# its variants, in the order of the list, one layout at a time. The unit's
-# part of the synthesized netlist is cut out for the router and for the
-# routed equivalence job.
-.PHONY: pnr-layout-units pnr-routed-units
-
-ifneq ($(filter pnr-layout-units pnr-routed-units,$(MAKECMDGOALS)),)
-PNR_MODULES        := $(shell grep -o '^module [A-Za-z0-9_]*' $(PNR_NETLIST) | cut -d' ' -f2)
-PNR_LAYOUT_MODULES := $(foreach unit,$(PNR_LAYOUT_UNITS),$(filter $(unit) $(unit)__%,$(PNR_MODULES)))
-endif
-
-$(PNR_DIR)/layout.ok: $(PNR_DIR)/synth.ok
-	@$(MAKE) --no-print-directory -j1 -k pnr-layout-units
-	@touch $@
-
-pnr-layout-units: $(PNR_LAYOUT_MODULES:%=$(PNR_DIR)/unit/%/layout.ok)
-	@test -n "$(PNR_LAYOUT_MODULES)" || { echo "pnr: no layout unit in $(PNR_NETLIST)"; exit 1; }
-
-$(PNR_DIR)/unit/%/layout.ok:
-	@mkdir -p $(@D)
-	@echo "pnr: floorplan to routing of $*"
-	@$(PYTHON) scripts/unit_netlist.py --netlist $(PNR_NETLIST) --top $* --out $(@D)/$*.v > $(@D)/cut.log
-	@TIMEFORMAT='%U %S %R'; { time $(call layout_flow,DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) WORK_HOME=$(@D)/flow \
-	  SYNTH_NETLIST_FILES=$(@D)/$*.v NUM_CORES=$(NPROC) DESIGN_NAME=$*,finish) > $(@D)/flow.log 2>&1; } 2> $(@D)/cpu.txt \
-	  || { tail -40 $(@D)/flow.log; echo "pnr: the layout flow fails on $*"; exit 1; }
-	@touch $@
-
-# Every unit's figures, each line led by the unit's name
-$(PNR_DIR)/figures.ok: $(PNR_DIR)/layout.ok
-	@for flow in $(PNR_DIR)/unit/*/flow; do \
-	  unit=$$(basename $$(dirname $$flow)); \
-	  $(PYTHON) scripts/check_layout.py $$flow $(PNR_SDC) | sed "s/^/$$unit: /" \
-	    || echo "$$unit: FAIL layout check exits $$?"; \
-	done | tee $(PNR_DIR)/figures.txt
-	@! grep -q ': FAIL\|: check_layout' $(PNR_DIR)/figures.txt
-	@touch $@
-
-endif
 
 # -----------------------------------------------------------------------------
 # Equivalence chain
@@ -454,8 +404,6 @@ $(PNR_DIR)/check/%.ok: $(PNR_DIR)/check/%/in/ref.v
 
 # Synthesized against routed netlist, whole. The check's own folder must not
 # hold its inputs, so they are copied one folder below it.
-ifeq ($(strip $(PNR_LAYOUT_UNITS)),)
-
 $(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
 	@echo "pnr: routed netlist against the synthesized one"
 	@mkdir -p $(PNR_DIR)/check/routed/in
@@ -464,29 +412,6 @@ $(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
 	@$(call equivalence_netlists_job,$(PNR_DIR)/check/routed/job.yaml,$(PNR_TOP),in/synth.v,in/routed.v,$(SLOW_LIBS),$(PNR_BUDGET_routed))
 	@$(call equivalence_result,$(PNR_DIR)/check/routed,routed,$(PNR_DIR)/check/routed/in/routed.v)
 	@touch $@
-
-else
-
-# Unit by unit, each unit's cut of the synthesized netlist against its routed
-# netlist, whole
-$(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
-	@$(MAKE) --no-print-directory -k pnr-routed-units
-	@mkdir -p $(PNR_DIR)/check/routed
-	@cat $(PNR_DIR)/check/routed_*/result.txt > $(PNR_DIR)/check/routed/result.txt
-	@touch $@
-
-pnr-routed-units: $(PNR_LAYOUT_MODULES:%=$(PNR_DIR)/check/routed_%.ok)
-
-$(PNR_DIR)/check/routed_%.ok: $(PNR_DIR)/unit/%/layout.ok
-	@echo "pnr: routed netlist of $* against the synthesized one"
-	@mkdir -p $(PNR_DIR)/check/routed_$*/in
-	@cp $(PNR_DIR)/unit/$*/$*.v $(PNR_DIR)/check/routed_$*/in/synth.v
-	@cp $(PNR_DIR)/unit/$*/flow/results/asap7/$(PNR_BUILD)/base/6_final.v $(PNR_DIR)/check/routed_$*/in/routed.v
-	@$(call equivalence_netlists_job,$(PNR_DIR)/check/routed_$*/job.yaml,$*,in/synth.v,in/routed.v,$(SLOW_LIBS),$(PNR_BUDGET_routed))
-	@$(call equivalence_result,$(PNR_DIR)/check/routed_$*,routed_$*,$(PNR_DIR)/check/routed_$*/in/routed.v)
-	@touch $@
-
-endif
 
 # -----------------------------------------------------------------------------
 # Netlist simulations of the reduced lpm4 and lpm6

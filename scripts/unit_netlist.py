@@ -56,7 +56,7 @@ def box_names(boxes_path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, type=Path, help="hierarchical netlist")
-    parser.add_argument("--ref", type=Path, help="reference whose .boxes names the boxes; without it none is boxed")
+    parser.add_argument("--ref", required=True, type=Path, help="reference whose .boxes names the boxes")
     parser.add_argument("--top", required=True, help="top module of the netlist")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
@@ -70,10 +70,10 @@ def main():
             return 1
         text = modules.pop(variants[0])
         modules[args.top] = text.replace(variants[0], args.top, 1)
-    boxes = box_names(Path(f"{args.ref}.boxes")) if args.ref else {}
+    boxes = box_names(Path(f"{args.ref}.boxes"))
 
     # Box type of each instance of the reference's top, for bases with variants
-    ref_modules = split_modules(args.ref.read_text()) if args.ref else {}
+    ref_modules = split_modules(args.ref.read_text())
     ref_types = {name: kind for kind, name, _ in instances(ref_modules.get(args.top, ""))}
 
     kept = []
