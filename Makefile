@@ -266,17 +266,19 @@ PNR_UNITS_lpm4   := chn_fe chn_l1_stage chn_chunk_stage chn_resolve chn_upd_proc
                     chn_merge chn_alloc chn_regs $(PNR_ALONE_lpm4)
 PNR_UNRESET_lpm4 := chn_delta_find
 
-PNR_PARAMS_chn_delta_offer      := NUM_VRF=2
-PNR_PARAMS_chn_lpm6_delta_offer := NUM_VRF=2
+PNR_PARAMS_chn_delta_offer := NUM_VRF=2
 
 PNR_TOP_lpm6     := chn_lpm6_top
 PNR_FILES_lpm6   := rtl/lpm6.f
 PNR_PARAMS_lpm6  := $(REDUCED_PARAMS_lpm6)
 PNR_SDC_lpm6     := syn/chn_lpm6.sdc
-PNR_ALONE_lpm6   := chn_lpm6_delta_match chn_lpm6_delta_offer chn_delta_find chn_lpm6_merge_seq \
-                    chn_lpm6_merge_build chn_lpm6_merge_cover chn_lpm6_merge_reloc chn_lpm6_merge_store
-PNR_UNITS_lpm6   := chn_lpm6_fe chn_lpm6_l1_stage chn_lpm6_chunk_stage chn_lpm6_resolve chn_lpm6_upd_proc \
-                    chn_lpm6_delta_buf chn_lpm6_merge chn_lpm6_alloc chn_lpm6_regs $(PNR_ALONE_lpm6)
+# A unit proven alone takes its default types, which are the IPv4 ones, so
+# the shared units inside the IPv6 delta buffer and merge engine are proven
+# with their parents
+PNR_ALONE_lpm6   := chn_delta_find chn_lpm6_merge_seq chn_lpm6_merge_cover chn_lpm6_merge_reloc \
+                    chn_lpm6_merge_store
+PNR_UNITS_lpm6   := chn_fe chn_l1_stage chn_chunk_stage chn_resolve chn_upd_proc chn_delta_buf \
+                    chn_lpm6_merge chn_alloc chn_lpm6_regs $(PNR_ALONE_lpm6)
 PNR_UNRESET_lpm6 := chn_delta_find
 
 PNR_TOP_ecmp     := chn_ecmp_top
@@ -288,17 +290,17 @@ PNR_ALONE_ecmp   :=
 PNR_UNRESET_ecmp :=
 
 # Wall budget of each equivalence job in seconds, with their own for the
-# delta buffers and their entry selection, the IPv6 merge sequencer and
-# relocation, and the routed netlist
-PNR_BUDGET                      := 1200
-PNR_BUDGET_chn_delta_buf        := 2400
-PNR_BUDGET_chn_delta_offer      := 900
-PNR_BUDGET_chn_delta_find       := 600
-PNR_BUDGET_chn_lpm6_delta_buf   := 2400
-PNR_BUDGET_chn_lpm6_delta_offer := 3600
-PNR_BUDGET_chn_lpm6_merge_seq   := 3600
-PNR_BUDGET_chn_lpm6_merge_reloc := 3600
-PNR_BUDGET_routed               := 2400
+# delta buffer and its entry selection, the IPv6 merge sequencer and
+# relocation, and the routed netlist. A budget named with the build goes
+# before one named with the unit alone.
+PNR_BUDGET                           := 1200
+PNR_BUDGET_chn_delta_buf             := 2400
+PNR_BUDGET_chn_delta_offer           := 900
+PNR_BUDGET_chn_delta_find            := 600
+PNR_BUDGET_lpm6_chn_delta_buf        := 3600
+PNR_BUDGET_lpm6_chn_lpm6_merge_seq   := 3600
+PNR_BUDGET_lpm6_chn_lpm6_merge_reloc := 3600
+PNR_BUDGET_routed                    := 2400
 
 PNR_TOP     := $(PNR_TOP_$(PNR_BUILD))
 PNR_FILES   := $(PNR_FILES_$(PNR_BUILD))
@@ -398,7 +400,7 @@ $(PNR_DIR)/check/%.ok: $(PNR_DIR)/check/%/in/ref.v
 	@$(PYTHON) scripts/unit_netlist.py --netlist $(PNR_NETLIST) --ref $(PNR_DIR)/check/$*/in/ref.v \
 	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/synth.v > $(PNR_DIR)/check/$*/cut.log
 	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/synth.v,$(SLOW_LIBS),$(call \
-	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)))
+	  equivalence_mode,$*),$(or $(PNR_BUDGET_$(PNR_BUILD)_$*),$(PNR_BUDGET_$*),$(PNR_BUDGET)))
 	@$(call equivalence_result,$(PNR_DIR)/check/$*,$*,$(PNR_DIR)/check/$*/in/synth.v)
 	@touch $@
 
