@@ -89,6 +89,10 @@ module chn_lpm6_top_chk
       chn_lpm6_lookup_chk_pkg::failures++;
       $error("port %0d has %0d lookups in flight, over its %0d credits", p, in_flight, CREDITS);
     end
+
+    // No disable condition, because the cover watches the reset itself
+    c_reset_in_flight :
+    cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(in_flight != 0));
   end
 
 endmodule
