@@ -268,6 +268,19 @@ PNR_UNRESET_lpm4 := chn_delta_find
 
 PNR_PARAMS_chn_delta_offer := NUM_VRF=2
 
+PNR_TOP_lpm6     := chn_lpm6_top
+PNR_FILES_lpm6   := rtl/lpm6.f
+PNR_PARAMS_lpm6  := $(REDUCED_PARAMS_lpm6)
+PNR_SDC_lpm6     := syn/chn_lpm6.sdc
+# A unit proven alone takes its default types, which are the IPv4 ones, so
+# the shared units inside the IPv6 delta buffer and merge engine are proven
+# with their parents
+PNR_ALONE_lpm6   := chn_delta_find chn_lpm6_merge_seq chn_lpm6_merge_cover chn_lpm6_merge_reloc \
+                    chn_lpm6_merge_store
+PNR_UNITS_lpm6   := chn_fe chn_l1_stage chn_chunk_stage chn_resolve chn_upd_proc chn_delta_buf \
+                    chn_lpm6_merge chn_alloc chn_lpm6_regs $(PNR_ALONE_lpm6)
+PNR_UNRESET_lpm6 := chn_delta_find
+
 PNR_TOP_ecmp     := chn_ecmp_top
 PNR_FILES_ecmp   := rtl/ecmp.f
 PNR_PARAMS_ecmp  :=
@@ -277,12 +290,17 @@ PNR_ALONE_ecmp   :=
 PNR_UNRESET_ecmp :=
 
 # Wall budget of each equivalence job in seconds, with their own for the
-# delta buffer, its entry selection and the routed netlist
-PNR_BUDGET                 := 1200
-PNR_BUDGET_chn_delta_buf   := 2400
-PNR_BUDGET_chn_delta_offer := 900
-PNR_BUDGET_chn_delta_find  := 600
-PNR_BUDGET_routed          := 2400
+# delta buffer and its entry selection, the IPv6 merge sequencer and
+# relocation, and the routed netlist. A budget named with the build goes
+# before one named with the unit alone.
+PNR_BUDGET                           := 1200
+PNR_BUDGET_chn_delta_buf             := 2400
+PNR_BUDGET_chn_delta_offer           := 900
+PNR_BUDGET_chn_delta_find            := 600
+PNR_BUDGET_lpm6_chn_delta_buf        := 3600
+PNR_BUDGET_lpm6_chn_lpm6_merge_seq   := 3600
+PNR_BUDGET_lpm6_chn_lpm6_merge_reloc := 3600
+PNR_BUDGET_routed                    := 2400
 
 PNR_TOP     := $(PNR_TOP_$(PNR_BUILD))
 PNR_FILES   := $(PNR_FILES_$(PNR_BUILD))
@@ -382,7 +400,7 @@ $(PNR_DIR)/check/%.ok: $(PNR_DIR)/check/%/in/ref.v
 	@$(PYTHON) scripts/unit_netlist.py --netlist $(PNR_NETLIST) --ref $(PNR_DIR)/check/$*/in/ref.v \
 	  --top $(call equivalence_top_of,$*) --out $(PNR_DIR)/check/$*/in/synth.v > $(PNR_DIR)/check/$*/cut.log
 	@$(call equivalence_job,$(PNR_DIR)/check/$*/job.yaml,$(call equivalence_top_of,$*),in/ref.v,in/synth.v,$(SLOW_LIBS),$(call \
-	  equivalence_mode,$*),$(or $(PNR_BUDGET_$*),$(PNR_BUDGET)))
+	  equivalence_mode,$*),$(or $(PNR_BUDGET_$(PNR_BUILD)_$*),$(PNR_BUDGET_$*),$(PNR_BUDGET)))
 	@$(call equivalence_result,$(PNR_DIR)/check/$*,$*,$(PNR_DIR)/check/$*/in/synth.v)
 	@touch $@
 
@@ -398,20 +416,23 @@ $(PNR_DIR)/check/routed.ok: $(PNR_DIR)/layout.ok
 	@touch $@
 
 # -----------------------------------------------------------------------------
-# Netlist simulations of the reduced lpm4
+# Netlist simulations of the reduced lpm4 and lpm6
 # -----------------------------------------------------------------------------
 
-# The synthesized netlist runs a reset from unknown state, and replays
-# test_small_table. That test runs on the RTL with a recorder, which writes
-# the inputs of every cycle and the model's prediction of every lookup result
-# (never an output of the design). A plain testbench then drives the netlist
-# with the inputs and checks each result against the prediction. An unknown
-# value on a control output, or on data while its valid is high, fails both
-# runs.
+# The synthesized netlist runs a reset from unknown state, and replays its
+# build's test_small_table. That test runs on the RTL with a recorder, which
+# writes the inputs of every cycle and the model's prediction of every lookup
+# result (never an output of the design). A plain testbench then drives the
+# netlist with the inputs and checks each result against the prediction. An
+# unknown value on a control output, or on data while its valid is high,
+# fails both runs.
 GATE_NETLIST ?= $(PNR_NETLIST)
 GATE_DIR     ?= $(PNR_DIR)/gate
+GATE_BUILD   ?= $(if $(filter lpm6,$(PNR_BUILD)),lpm6,lpm4)
 GATE_TEST    := test_small_table
-GATE_LISTS   := dv/gate/gate.f
+GATE_LISTS   := $(if $(filter lpm6,$(GATE_BUILD)),dv/gate/lpm6.f,dv/gate/gate.f)
+GATE_FILES   := $(PNR_FILES_$(GATE_BUILD)) $(call sim_list_of,$(GATE_BUILD))
+GATE_PARAMS  := $(PNR_PARAMS_$(GATE_BUILD))
 GATE_CELLS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) \
                 $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
@@ -445,10 +466,10 @@ $(GATE_DIR)/reset_x.ok:
 # The recording run's results file and exit code decide, as in the suite
 $(GATE_DIR)/record.ok:
 	@mkdir -p $(GATE_DIR)/record
-	@echo "gate: $(GATE_TEST) on the RTL, recorded"
-	@$(call gate_record,$(PNR_FILES_lpm4) $(SIM_LIST),$(PNR_PARAMS_lpm4),$(GATE_TEST),$(GATE_DIR)/record/results.xml,$(GATE_DIR)/record) \
+	@echo "gate: $(GATE_BUILD) $(GATE_TEST) on the RTL, recorded"
+	@$(call gate_record,$(GATE_BUILD),$(GATE_FILES),$(GATE_PARAMS),$(GATE_TEST),$(GATE_DIR)/record/results.xml,$(GATE_DIR)/record) \
 	  > $(GATE_DIR)/record/sim.log 2>&1; echo $$? > $(GATE_DIR)/record/sim.rc
-	@$(PYTHON) dv/cocotb/merge_results.py --build lpm4_rtl --out $(GATE_DIR)/record/merged.xml \
+	@$(PYTHON) dv/cocotb/merge_results.py --build $(GATE_BUILD)_rtl --out $(GATE_DIR)/record/merged.xml \
 	  $(GATE_TEST)=$(GATE_DIR)/record/results.xml | tee $(GATE_DIR)/record/summary.txt
 	@! grep -q '^FAIL' $(GATE_DIR)/record/summary.txt
 	@test -s $(GATE_DIR)/record/stimulus.txt || { echo "gate: no stimulus recorded"; exit 1; }
@@ -492,6 +513,203 @@ gate-ecmp:
 # -----------------------------------------------------------------------------
 
 include tools/capacity.mk
+
+# -----------------------------------------------------------------------------
+# Shared units against their IPv4 originals, outside CI
+# -----------------------------------------------------------------------------
+
+# A unit that the IPv4 and IPv6 engines share keeps the name and file of its
+# IPv4 copy, and its default parameters and types are the IPv4 ones. Each
+# unit in EQUIV_UNITS is proven equal to the module that it replaced, in one
+# job for each parameter set that the IPv4 builds give it. The replaced
+# module is read from the base revision with that revision's package and
+# sub-units, and synthesized as the layout's netlist is. The new RTL is the
+# reference. Jobs are compared from reset, as the chain's unit jobs are, and
+# macros at their pins. Where the new RTL holds a macro one or more levels of
+# hierarchy deeper (inside the trie RAM unit, say), the copy of the netlist
+# takes the reference's name for it, because the checker pairs macros by
+# name. Registers that the new RTL holds under another instance are renamed
+# there too, by the prefixes of EQUIV_RENAME_<unit>, because a search that
+# pairs them by behaviour alone can run past its budget. A name changes no
+# logic, so a wrong pairing can fail a proof but never make one. Each job
+# writes its verdict and wall time to JOB/result.txt, equiv/summary.txt
+# gathers them, and a job that ends in anything but a proof fails the
+# target. A unit in EQUIV_UNRESET has no reset of its own and is compared
+# after it settles from power-up, as in the chain.
+
+# Last revision before the IPv4 and IPv6 units were shared
+EQUIV_BASE := e4674ff
+
+EQUIV_DIR     := $(abspath $(BUILD)/equiv)
+EQUIV_FILES   := rtl/lpm4.f
+EQUIV_UNITS   := chn_fe chn_l1_stage chn_chunk_stage chn_resolve chn_delta_offer chn_delta_match chn_upd_proc \
+                 chn_merge_build chn_merge chn_alloc chn_alloc_charge chn_alloc_reclaim chn_regs
+EQUIV_UNRESET :=
+EQUIV_BUDGET  := 1200
+EQUIV_THREADS := 2
+
+# The delta buffer is left out, because its IPv4 behaviour changed on purpose
+# (adds and modifies leave the last reserved and the last shared entry for
+# deletes). The first command that it answers otherwise needs the shared
+# entries filled to their last, over a hundred commands deep, and its jobs
+# ended undecided at their budget. Its parameter sets stay below, so that
+# make equiv-shared EQUIV_UNITS=chn_delta_buf runs it alone.
+
+# Instance prefixes of the base module, each with the new RTL's: the update
+# processor's parser was split into the frame parser and the check, and the
+# merge engine's request queues moved into a unit of their own
+EQUIV_RENAME_chn_upd_proc := u_parse.parse_=u_check.parse_ u_parse.=g_parse.u_parse.
+EQUIV_RENAME_chn_merge    := g_ramq[=u_ramq.g_ramq[
+
+# Wall budget in seconds of the delta offer and buffer, whose full-size jobs
+# run longest, and of the register block
+EQUIV_BUDGET_chn_delta_offer := 2400
+EQUIV_BUDGET_chn_delta_buf   := 2400
+EQUIV_BUDGET_chn_regs        := 1800
+
+# Parameter sets of each unit. Those named full take the sizes of
+# chn_lpm_core, and those named reduced the sizes of REDUCED_PARAMS.
+reduced_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(REDUCED_PARAMS)))
+
+EQUIV_SETS_chn_l1_stage                     := full reduced
+EQUIV_PARAMS_chn_l1_stage.full              :=
+EQUIV_PARAMS_chn_l1_stage.reduced           := $(filter NUM_VRF=% LF1_WORDS=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_chunk_stage                  := level2 level3 level2_reduced level3_reduced
+EQUIV_PARAMS_chn_chunk_stage.level2         := LEVEL=2 CHUNK_WORDS=16384 LEAF_WORDS=32768
+EQUIV_PARAMS_chn_chunk_stage.level3         := LEVEL=3 CHUNK_WORDS=16384 LEAF_WORDS=16384
+EQUIV_PARAMS_chn_chunk_stage.level2_reduced := LEVEL=2 CHUNK_WORDS=$(call reduced_value,C2_WORDS) \
+                                               LEAF_WORDS=$(call reduced_value,LF2_WORDS)
+EQUIV_PARAMS_chn_chunk_stage.level3_reduced := LEVEL=3 CHUNK_WORDS=$(call reduced_value,C3_WORDS) \
+                                               LEAF_WORDS=$(call reduced_value,LF3_WORDS)
+
+EQUIV_SETS_chn_resolve                      := lpm4 rpf2 lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_resolve.lpm4               :=
+EQUIV_PARAMS_chn_resolve.rpf2               := NUM_PORTS=2 RPF=1
+EQUIV_PARAMS_chn_resolve.lpm4_reduced       := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+EQUIV_PARAMS_chn_resolve.rpf2_reduced       := NUM_PORTS=2 RPF=1 $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_fe                           := lpm4 rpf2 lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_fe.lpm4                    :=
+EQUIV_PARAMS_chn_fe.rpf2                    := NUM_PORTS=2 RPF=1
+EQUIV_PARAMS_chn_fe.lpm4_reduced            := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+EQUIV_PARAMS_chn_fe.rpf2_reduced            := NUM_PORTS=2 RPF=1 $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_delta_offer                  := full reduced
+EQUIV_PARAMS_chn_delta_offer.full           :=
+EQUIV_PARAMS_chn_delta_offer.reduced        := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_delta_match                  := full
+EQUIV_PARAMS_chn_delta_match.full           :=
+
+EQUIV_SETS_chn_delta_buf                    := full reduced
+EQUIV_PARAMS_chn_delta_buf.full             :=
+EQUIV_PARAMS_chn_delta_buf.reduced          := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_upd_proc                     := full reduced
+EQUIV_PARAMS_chn_upd_proc.full              :=
+EQUIV_PARAMS_chn_upd_proc.reduced           := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_alloc                        := full reduced
+EQUIV_PARAMS_chn_alloc.full                 :=
+EQUIV_PARAMS_chn_alloc.reduced              := $(REDUCED_PARAMS)
+
+EQUIV_SETS_chn_alloc_charge                 := full reduced
+EQUIV_PARAMS_chn_alloc_charge.full          :=
+EQUIV_PARAMS_chn_alloc_charge.reduced       := $(filter NUM_VRF=%,$(REDUCED_PARAMS))
+
+EQUIV_SETS_chn_alloc_reclaim                := full
+EQUIV_PARAMS_chn_alloc_reclaim.full         :=
+
+# The register block's full-size lpm4 and rpf2 jobs ended undecided at the
+# 1,200 s budget, so it is proven at the reduced size alone
+EQUIV_SETS_chn_regs                         := lpm4_reduced rpf2_reduced
+EQUIV_PARAMS_chn_regs.lpm4_reduced          := $(REDUCED_PARAMS)
+EQUIV_PARAMS_chn_regs.rpf2_reduced          := NUM_PORTS=2 RPF=1 $(REDUCED_PARAMS)
+
+EQUIV_SETS_chn_merge_build                  := full
+EQUIV_PARAMS_chn_merge_build.full           :=
+
+EQUIV_SETS_chn_merge                        := full reduced
+EQUIV_PARAMS_chn_merge.full                 :=
+EQUIV_PARAMS_chn_merge.reduced              := $(REDUCED_PARAMS)
+
+EQUIV_JOBS := $(foreach unit,$(EQUIV_UNITS),$(addprefix $(unit).,$(EQUIV_SETS_$(unit))))
+
+equiv_unit   = $(word 1,$(subst ., ,$(1)))
+equiv_params = $(EQUIV_PARAMS_$(1))
+equiv_mode   = $(if $(filter $(call equiv_unit,$(1)),$(EQUIV_UNRESET)),settled,reset)
+
+include tools/equiv_shared.mk
+
+.PHONY: equiv-shared equiv-shared-jobs
+
+equiv-shared:
+	@rm -rf $(EQUIV_DIR)
+	@$(MAKE) --no-print-directory -k -j3 equiv-shared-jobs || true
+	@printf '%-34s %-10s %7s %7s  %s\n' job verdict "wall s" "cpu s" "parameters; reason" > $(EQUIV_DIR)/summary.txt
+	@for job in $(EQUIV_JOBS); do \
+	  cat $(EQUIV_DIR)/$$job/result.txt 2> /dev/null || printf '%-34s %s\n' $$job "no result"; \
+	done >> $(EQUIV_DIR)/summary.txt
+	@cat $(EQUIV_DIR)/summary.txt
+	@failed=0; \
+	for job in $(EQUIV_JOBS); do \
+	  verdict=$$(cat $(EQUIV_DIR)/$$job/verdict.txt 2> /dev/null); \
+	  if [ "$$verdict" = proven ]; then continue; fi; \
+	  echo "equiv-shared: $$job not proven ($${verdict:-no result})"; failed=1; \
+	done; \
+	exit $$failed
+
+equiv-shared-jobs: $(EQUIV_JOBS:%=$(EQUIV_DIR)/%/result.txt)
+
+# The base revision's sources, with their file lists pointed at this copy
+$(EQUIV_DIR)/base.ok:
+	@git rev-parse --verify -q $(EQUIV_BASE)^{commit} > /dev/null \
+	  || { echo "equiv-shared: no revision $(EQUIV_BASE)"; exit 1; }
+	@mkdir -p $(EQUIV_DIR)/base
+	@for path in $$(git ls-tree -r --name-only $(EQUIV_BASE) rtl); do \
+	  mkdir -p $(EQUIV_DIR)/base/$$(dirname $$path); \
+	  git show $(EQUIV_BASE):$$path > $(EQUIV_DIR)/base/$$path || exit 1; \
+	done
+	@find $(EQUIV_DIR)/base -name '*.f' | xargs sed -i 's#^\(-f \)\?rtl/#\1$(EQUIV_DIR)/base/rtl/#'
+	@touch $@
+
+# One job: the base module synthesized, the new RTL written as the reference
+# at the same parameters, then the check. A step that fails ends the job with
+# the verdict "not run" and the step as its reason, so that every job has a
+# result line.
+$(EQUIV_DIR)/%/result.txt: NPROC := $(EQUIV_THREADS)
+$(EQUIV_DIR)/%/result.txt: $(EQUIV_DIR)/base.ok
+	@mkdir -p $(@D)/old $(@D)/check/in
+	@echo "equiv-shared: $*"
+	@unit=$(call equiv_unit,$*); cpu=0; took=0; reason=; \
+	if ! $(call synth_run,$(call equiv_unit,$*),$(@D)/old,$(SDC),$(EQUIV_DIR)/base/$(EQUIV_FILES),$(SLOW_LIBS),$(call \
+	     equiv_params,$*),$(DONT_USE),,,$(PNR_POWER_UP)) > $(@D)/old/synth.log 2>&1; then \
+	  verdict="not run"; reason="synthesis of the base module fails (old/synth.log)"; \
+	elif ! $(call synth_reference,$(call equiv_unit,$*),$(@D)/check/in/ref.v,$(EQUIV_FILES),$(call \
+	       equiv_params,$*),$(MACRO_LIBS),) > $(@D)/ref.log 2>&1; then \
+	  verdict="not run"; reason="no reference of the RTL (ref.log)"; \
+	elif ! $(PYTHON) scripts/equiv_names.py --netlist $(@D)/old/$$unit.v --ref $(@D)/check/in/ref.v \
+	       --cell $(MACRO) --out $(@D)/check/in/old.v --rename $(EQUIV_RENAME_$(call equiv_unit,$*)) \
+	       > $(@D)/names.txt 2>&1; then \
+	  verdict="not run"; reason="macros of the netlist and the reference do not pair (names.txt)"; \
+	else \
+	  test -f $(@D)/check/in/ref.v.boxes || : > $(@D)/check/in/ref.v.boxes; \
+	  $(call equivalence_traced_job,$(@D)/check/job.yaml,$$unit,in/ref.v,in/old.v,$(SLOW_LIBS),$(call \
+	    equiv_mode,$*),$(or $(EQUIV_BUDGET_$(call equiv_unit,$*)),$(EQUIV_BUDGET))); \
+	  TIMEFORMAT='%R %U %S'; \
+	  { time ( $(call equivalence_run,$(@D)/check) > $(@D)/check/equivalence.log 2>&1; \
+	           echo $$? > $(@D)/check/exit.txt ) ; } 2> $(@D)/check/time.txt; \
+	  code=$$(cat $(@D)/check/exit.txt); \
+	  took=$$(awk '{printf "%d", $$1 + 0.5}' $(@D)/check/time.txt); \
+	  cpu=$$(awk '{printf "%d", $$2 + $$3 + 0.5}' $(@D)/check/time.txt); \
+	  verdict=$$($(call equivalence_verdict,$$code)); \
+	  [ "$$verdict" = proven ] || reason=$$($(call equivalence_why,$(@D)/check)); \
+	fi; \
+	echo "$$verdict" > $(@D)/verdict.txt; \
+	printf '%-34s %-10s %7d %7d  %s%s\n' $* "$$verdict" $$took $$cpu "$(or $(call equiv_params,$*),defaults)" \
+	  "$${reason:+; $$reason}" > $@
+	@cat $@
 
 # -----------------------------------------------------------------------------
 # Protocol models
