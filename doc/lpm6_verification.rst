@@ -42,8 +42,9 @@ The methods below are used together.
        simulation, unit and top level.
      - ``rtl/chk``
    * - Mutants
-     - One-line faults in the IPv6 RTL, each applied to a copy and run
-       against the test named in its row.
+     - One-line faults in the IPv6 engine's own RTL and in the units it
+       shares with the IPv4 engine, each applied to a copy and run against
+       the test named in its row, which decides the engine it counts for.
      - ``dv/mutants/mutants.tsv``
    * - Coverage
      - Line and branch coverage of the RTL and the cover points of the

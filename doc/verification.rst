@@ -761,8 +761,8 @@ than on a quiet machine.
    * - ``mutants``
      - the 38 rows of the LPM, each against the test of its row
      - 38
-     - not measured whole; three rows took 10.4 CPU-seconds with cocotb's
-       configuration passed to the sub-makes, against 16.3 before
+     - 12.3 (737 CPU-seconds for the 38 rows in the last whole
+       ``make mutants`` run)
    * - ``capacity``
      - runs of record and rpf2's repeats of lpm4 runs, outside CI
      - 6
