@@ -619,7 +619,11 @@ read 0. Registers can be accessed from the first cycle after the core leaves
 reset, before initialization has finished.
 
 Counters are 32 bits wide and wrap. Any write to a counter clears it, whatever
-its byte strobes, and an event in the same cycle as the clearing write is lost.
+its byte strobes. An event in the cycle of the write's access phase is counted
+by LOOKUPS and the status counters, and lost by the other counters. A read
+returns the count of events up to three cycles before its access phase in
+LOOKUPS and the status counters, and up to two cycles before it in the other
+counters.
 
 7.2 Register map
 ----------------
