@@ -369,8 +369,8 @@ below.
 5.4 Validation and refusal
 --------------------------
 
-A command is checked as it arrives. It is malformed, and answered at once with
-code 3, when any of the following holds:
+A command is checked in the cycle after it arrives. It is malformed, and
+answered at once with code 3, when any of the following holds:
 
 * its opcode is not 1, 2 or 3,
 * len is above 32,

@@ -318,8 +318,8 @@ below.
 5.4 Validation and refusal
 --------------------------
 
-A command is checked when its frame ends. It is malformed, and answered at
-once with code 3, when any of the following holds:
+A command is checked in the cycle after its frame ends. It is malformed, and
+answered at once with code 3, when any of the following holds:
 
 * its opcode is not 1, 2 or 3,
 * len is above 128,
@@ -786,9 +786,10 @@ below.
        the cycles after the write's access phase. Holds already granted stay.
    * - VRF disabled while its commands are queued or its entries are pending
        or in merge
-     - Its lookups miss and its frames that end from the next cycle on are
-       malformed. Commands already queued are decided as usual (section 5.4),
-       and its entries are still merged and retire.
+     - Its lookups miss and its frames that end in the cycle of the write's
+       access phase or later are malformed. Commands already queued are
+       decided as usual (section 5.4), and its entries are still merged and
+       retire.
    * - Ports competing for a slot
      - Section 4.3. The order between ports is free within its rules.
 

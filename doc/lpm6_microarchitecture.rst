@@ -434,12 +434,13 @@ engine's units, instanced with the IPv6 parameters listed below.
 The parser counts the beats of a frame in a two-bit state (first, second,
 extra). The first beat and the prefix are kept in their own registers, and the
 beat that carries ``cmd_tlast`` is taken straight from the stream, so a frame
-of one beat needs no extra cycle. The frame register holds the head, the
-prefix and whether the frame had exactly two beats. Validation runs on it in
-the next cycle, and the checked command leaves one cycle later. Every frame
-yields one checked command, whatever its length, so the room rule of the IPv4
-engine holds unchanged: ``cmd_tready`` is high only while the immediate-answer
-FIFO has room for every frame in the parser and one more.
+of one beat needs no extra cycle. The frame register holds the head, the prefix
+and whether the frame had exactly two beats. Validation runs on it in the cycle
+after the last beat, with VRF_ENABLE as it stands in that cycle, and the
+checked command leaves one cycle later. Every frame yields one checked command,
+whatever its length, so the room rule of the IPv4 engine holds unchanged:
+``cmd_tready`` is high only while the immediate-answer FIFO has room for every
+frame in the parser and one more.
 
 The prefix check uses a thermometer mask built from comparisons of the length
 with each bit position, which is cheaper than a 128-bit shifter.

@@ -189,16 +189,17 @@ sampled when a request is granted and travel with its slots.
 5. Update Path
 ==============
 
-The update processor checks each command two cycles after it transfers and
-places it in its VRF's 4-deep queue, or answers it at once. A round robin over
-the VRFs selects one command at a time for a decision by the delta buffer.
-The decision takes 5 cycles: the buffer searches for an entry with the same
-key, samples the free entries available to the VRF, and either locks the
-pending twin for an overwrite or sets a free entry aside. An add that needs a
-new hold then asks the allocator. The status goes out, and in the cycle
-after it transfers the delta buffer writes the entry, marks a frozen twin
-shadowed and rewrites the fallbacks of the deletes that the command covers. A
-decision and its status take about 12 cycles plus the allocator's answer.
+The update processor checks each command in the cycle after it transfers, with
+VRF_ENABLE as it stands in that cycle, and one cycle later places it in its
+VRF's 4-deep queue or answers it at once. A round robin over the VRFs selects
+one command at a time for a decision by the delta buffer. The decision takes 5
+cycles: the buffer searches for an entry with the same key, samples the free
+entries available to the VRF, and either locks the pending twin for an
+overwrite or sets a free entry aside. An add that needs a new hold then asks
+the allocator. The status goes out, and in the cycle after it transfers the
+delta buffer writes the entry, marks a frozen twin shadowed and rewrites the
+fallbacks of the deletes that the command covers. A decision and its status
+take about 12 cycles plus the allocator's answer.
 
 The delta buffer compares every lookup against its 256 entries in cycle 1 and
 reduces the matches 4 to 1 per cycle, keeping the longest. It offers pending
