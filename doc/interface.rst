@@ -470,8 +470,9 @@ An add or modify that needs a new delta entry, or that overwrites a pending
 delete, holds whole pages in every pool that its merge can grow, from its
 commit until its delta entry retires. An add or modify that overwrites a
 pending entry which already holds pages holds nothing new. Deletes and
-commands on the default route hold nothing. The hold depends on the prefix
-length as listed below, in pages.
+commands on the default route take no hold of their own, and a delete that
+overwrites a pending add keeps that add's hold until the entry retires. The
+hold depends on the prefix length as listed below, in pages.
 
 .. list-table::
    :header-rows: 1
