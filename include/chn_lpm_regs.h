@@ -94,10 +94,10 @@
 #define CHN_POOL_LIMIT_RESET(words)     ((uint32_t)(words) << CHN_POOL_LIMIT_MAX_SHIFT)
 
 #define CHN_POOL_USAGE(v, k)            (0x0300u + 0x20u * (uint32_t)(v) + 4u * (uint32_t)(k))
-#define CHN_POOL_USAGE_LIVE_SHIFT       0u
-#define CHN_POOL_USAGE_LIVE_MASK        0x0000FFFFu
-#define CHN_POOL_USAGE_CHARGED_SHIFT    16u
-#define CHN_POOL_USAGE_CHARGED_MASK     0xFFFF0000u
+#define CHN_POOL_USAGE_OWNED_SHIFT      0u
+#define CHN_POOL_USAGE_OWNED_MASK       0x0000FFFFu
+#define CHN_POOL_USAGE_HELD_SHIFT       16u
+#define CHN_POOL_USAGE_HELD_MASK        0xFFFF0000u
 #define CHN_POOL_USAGE_RESET            0x00000000u
 
 /* Pool sizes in words of the full-size build */
