@@ -369,8 +369,8 @@ below.
 5.4 Validation and refusal
 --------------------------
 
-A command is checked as it arrives. It is malformed, and answered at once with
-code 3, when any of the following holds:
+A command is checked in the cycle after it arrives. It is malformed, and
+answered at once with code 3, when any of the following holds:
 
 * its opcode is not 1, 2 or 3,
 * len is above 32,
@@ -470,8 +470,9 @@ An add or modify that needs a new delta entry, or that overwrites a pending
 delete, holds whole pages in every pool that its merge can grow, from its
 commit until its delta entry retires. An add or modify that overwrites a
 pending entry which already holds pages holds nothing new. Deletes and
-commands on the default route hold nothing. The hold depends on the prefix
-length as listed below, in pages.
+commands on the default route take no hold of their own, and a delete that
+overwrites a pending add keeps that add's hold until the entry retires. The
+hold depends on the prefix length as listed below, in pages.
 
 .. list-table::
    :header-rows: 1
@@ -619,7 +620,11 @@ read 0. Registers can be accessed from the first cycle after the core leaves
 reset, before initialization has finished.
 
 Counters are 32 bits wide and wrap. Any write to a counter clears it, whatever
-its byte strobes, and an event in the same cycle as the clearing write is lost.
+its byte strobes. An event in the cycle of the write's access phase is counted
+by LOOKUPS and the status counters, and lost by the other counters. A read
+returns the count of events up to three cycles before its access phase in
+LOOKUPS and the status counters, and up to two cycles before it in the other
+counters.
 
 7.2 Register map
 ----------------

@@ -318,8 +318,8 @@ below.
 5.4 Validation and refusal
 --------------------------
 
-A command is checked when its frame ends. It is malformed, and answered at
-once with code 3, when any of the following holds:
+A command is checked in the cycle after its frame ends. It is malformed, and
+answered at once with code 3, when any of the following holds:
 
 * its opcode is not 1, 2 or 3,
 * len is above 128,
@@ -786,9 +786,10 @@ below.
        the cycles after the write's access phase. Holds already granted stay.
    * - VRF disabled while its commands are queued or its entries are pending
        or in merge
-     - Its lookups miss and its frames that end from the next cycle on are
-       malformed. Commands already queued are decided as usual (section 5.4),
-       and its entries are still merged and retire.
+     - Its lookups miss and its frames that end in the cycle of the write's
+       access phase or later are malformed. Commands already queued are
+       decided as usual (section 5.4), and its entries are still merged and
+       retire.
    * - Ports competing for a slot
      - Section 4.3. The order between ports is free within its rules.
 
@@ -816,7 +817,11 @@ initialization has finished. Until STATUS[0] is set, POOL_FREE, POOL_OWNED and
 POOL_HELD read their reset values.
 
 Counters are 32 bits wide and wrap. Any write to a counter clears it, whatever
-its byte strobes, and an event in the same cycle as the clearing write is lost.
+its byte strobes. An event in the cycle of the write's access phase is counted
+by LOOKUPS and the status counters, and lost by the other counters. A read
+returns the count of events up to three cycles before its access phase in
+LOOKUPS and the status counters, and up to two cycles before it in the other
+counters.
 
 9.2 Register map
 ----------------
