@@ -702,7 +702,9 @@ class Env:
             self.error(f"command frame with seq {command.seq} was not sent by the testbench")
             return
         record.transfer = self.cycle
-        enabled = self.regs.vrf_enable.at(self.cycle)
+        # A VRF_ENABLE write in the cycle of the last beat counts, because the
+        # command is checked in the cycle after it
+        enabled = self.regs.vrf_enable.at(self.cycle + 1)
         record.malformed = len(beats) > 1 or is_malformed(command, enabled, self.num_vrf)
 
     def _sample_status(self):

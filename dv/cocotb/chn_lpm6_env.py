@@ -443,7 +443,7 @@ class Lpm6Env(Env):
             return
         record.start = self.frame_start
         record.transfer = self.cycle
-        record.enabled = self.regs.vrf_enable.at(self.cycle)
+        record.enabled = self.regs.vrf_enable.at(self.cycle + 1)
         record.frame_beats = len(beats)
         record.reason = malformed_reason(command, record.enabled, self.num_vrf, len(beats))
         record.queued_ahead = self.queued_ahead(record.command)
