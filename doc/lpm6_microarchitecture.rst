@@ -844,9 +844,17 @@ of a node that changes parent (rows three and four of the first table, and a
 collapse) pushes the pointer leaf word and the cover word in the same cycle,
 and only when no merge token is in flight. The next token then reaches the
 pointer's RAM first and the cover's RAM later, and performs both. The engine
-tracks tokens by a counter loaded with L + 4 = 114 cycles at each grant. Blocks
-replaced by the commit are freed once every queue is empty again, and pass
-through the allocator's reclaim delay.
+tracks tokens by a counter loaded with L + 4 = 114 cycles at each grant.
+
+A node leaves the trie when it is rebuilt into new blocks, removed or
+collapsed. Its segment and chunk (for a group, its segment unless it is LF1
+word 0) are queued for their free in the cycle that decides this, whatever the
+build reported, because a node whose only route lives in its child's cover
+collapses unchanged. A node under the collapse check is decided when its
+child's cover word arrives. Only a route node that the rule leaves unchanged
+and that does not collapse keeps its blocks. The queued blocks are freed once
+every queue is empty again after the commit, and pass through the allocator's
+reclaim delay.
 
 A token granted before the entry was taken can still be on its way to a RAM,
 and a lookup accepted behind it, before the entry became visible, would see a
@@ -940,6 +948,9 @@ properties below.
      - a cover write goes with its commit, to a later RAM, with no token in flight
    * - free after commit
      - a free is sent only with every queue empty
+   * - node frees
+     - a node rebuilt, removed or collapsed has its segment and chunk queued
+       for their free once, and a route node kept unchanged has none queued
    * - retirement
      - an entry retires only with every queue empty
    * - queue room
@@ -971,10 +982,16 @@ Entries follow each other at once. From 108 cycles before each entry is offered
 until its retirement, two lookups of every third acceptance cycle are replayed
 against the RAM contents they would have read, combined with the visible entry
 by the delta rule, and compared with the table before the entry (accepted
-before the offer) or after it. It also checks
-route counts, retirement order, rounds, releases and that no freed block is
-reachable. The bench fails when one of the walk cases or copy-back kinds is
-never reached.
+before the offer) or after it.
+
+The bench also checks route counts, retirement order, rounds and releases,
+that no freed block is reachable, and that every block handed out and not
+freed is reachable from a group of the VRF it was handed to. The last cases
+delete an aggregate above a longer route before and after that route, then
+with a branch node between them, and delete routes at six stages of one path
+in random order. After each of them the VRF must hold as many blocks in every
+pool as before it. The bench fails when one of the walk cases or copy-back
+kinds is never reached.
 
 The merge times below, from offer to retirement at one token in 8 cycles, were
 measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``).
@@ -999,9 +1016,9 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /128 whose path skips twelve bytes
      - 703
    * - delete that collapses a node
-     - 513 to 808
+     - 521 to 969
    * - delete that removes a node
-     - 411 to 815
+     - 410 to 815
    * - /64 delete in a dense node with the reserve lent and copied back
      - 1,378 to 1,414
    * - /128 delete in a sparse node with the reserve lent and copied back
@@ -1011,7 +1028,7 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 
-The whole bench (351 entries, about 185,000 replayed lookups) takes about 14
+The whole bench (413 entries, about 210,000 replayed lookups) takes about 12
 CPU-seconds.
 
 4.11 Limitations

@@ -40,6 +40,7 @@ module chn_lpm6_merge_chk
     input logic                             alloc_merge_req_ready,
     input l6_alloc_req_t                    merge_alloc_req,
     input logic                             merge_alloc_free_valid,
+    input logic          [             1:0] store_free_push,
     input logic                             store_node_start,
     input logic                             store_lent,
     input logic          [L6_NUM_POOLS-1:0] alloc_merge_lent,
@@ -55,6 +56,7 @@ module chn_lpm6_merge_chk
     input logic             [L6_STAGE_W-1:0] seq_node_stage,
     input logic                              seq_node_dense,
     input logic                              seq_node_empty,
+    input logic                              seq_node_segment,
     // verilator lint_off UNUSEDSIGNAL
     input m6_build_result_t                  build_result,
     // verilator lint_on UNUSEDSIGNAL
@@ -118,6 +120,62 @@ module chn_lpm6_merge_chk
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n) merge_delta_take |-> delta_merge_valid && !busy);
+
+  // ===========================================================================
+  // Frees of the node under build
+  // ===========================================================================
+
+  // Blocks of the node queued for their free (segment, chunk), and whether
+  // the collapse check read its child. Both clear when the next node builds.
+  m6_seq_state_e       state_before_q;
+  logic          [1:0] node_freed_q;
+  logic                child_checked_q;
+  logic          [1:0] node_blocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_before_q  <= SEQ_IDLE;
+      node_freed_q    <= '0;
+      child_checked_q <= 1'b0;
+    end else begin
+      state_before_q <= seq_state;
+      if (seq_state == SEQ_BUILD) begin
+        node_freed_q    <= '0;
+        child_checked_q <= 1'b0;
+      end else begin
+        node_freed_q <= node_freed_q | store_free_push;
+        if (seq_state == SEQ_CHILD_READ) begin
+          child_checked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // An all-empty group shares LF1 word 0 and has no segment of its own
+  assign node_blocks = seq_node_group ? {1'b0, seq_node_segment} : 2'b11;
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (store_free_push & node_freed_q) == '0);
+
+  // A node rebuilt into new blocks, removed or collapsed has its own queued
+  a_free_rebuilt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_state == SEQ_STORE && !seq_node_empty |-> node_freed_q == node_blocks);
+
+  a_free_removed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_state == SEQ_HEADER_READ && state_before_q == SEQ_DECIDE |-> node_freed_q == 2'b11);
+
+  a_free_collapsed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_state == SEQ_COMMIT && state_before_q == SEQ_CHILD_WAIT && child_checked_q |->
+      node_freed_q == 2'b11);
+
+  // A route node that stays in the trie keeps its blocks
+  a_kept_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_state == SEQ_COVERS && (state_before_q == SEQ_DECIDE || state_before_q == SEQ_CHILD_WAIT) |->
+      node_freed_q == '0);
 
   // ===========================================================================
   // Reserve pages

@@ -177,7 +177,9 @@ module chn_lpm6_merge_commit
   assign seq_reloc_rec = reloc_rec_q;
   assign seq_intake_present = present_q || (covers_run_q && cover_seq_present);
 
-  // Frees of a node the decision replaces or removes
+  // Frees of a node that leaves the trie
+  logic node_settled;
+  logic node_leaves;
   logic replace_node;
   logic replace_group;
 
@@ -203,8 +205,16 @@ module chn_lpm6_merge_commit
     end
   end
 
-  assign replace_group = (state == SEQ_DECIDE) && walk.node_group && build_seq_result.changed && (walk.base != '0);
-  assign replace_node  = (state == SEQ_DECIDE) && !walk.node_group && !walk.node_empty && build_seq_result.changed;
+  // A node under the collapse check is settled once its child's cover is
+  // read. A route node that the rule left unchanged and that does not
+  // collapse stays in the trie, and every other node leaves it.
+  assign node_settled = ((state == SEQ_DECIDE) && !commit_seq_collapse) ||
+                        ((state == SEQ_CHILD_WAIT) && collapse_check_q && commit_seq_child_done);
+  assign node_leaves = node_settled && !walk.node_empty && (build_seq_result.changed || (job == JOB_PARENT) ||
+                                                            ((state == SEQ_CHILD_WAIT) && !commit_seq_child_keep));
+
+  assign replace_group = node_leaves && walk.node_group && (walk.base != '0);
+  assign replace_node = node_leaves && !walk.node_group;
 
   // ===========================================================================
   // Commit sequence

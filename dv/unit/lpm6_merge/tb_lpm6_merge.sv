@@ -237,6 +237,14 @@ module tb;
   bit          reused;
   int unsigned reuses = 0;
 
+  // Blocks handed out and not yet freed
+  typedef struct {
+    int vrf;
+    int size_class;
+  } held_block_t;
+
+  held_block_t held[L6_NUM_POOLS][int unsigned];
+
   assign alloc_merge_req_ready = !alloc_busy;
 
   // Hold pages of each entry as the allocator model counts them: a block that
@@ -373,6 +381,8 @@ module tb;
         alloc_merge_lent[merge_alloc_req.pool] <= 1'b1;
         lends++;
       end
+      held[merge_alloc_req.pool][POOL_ADDR_W'(alloc_addr)] = '{vrf: merge_alloc_req.vrf,
+                                                              size_class: merge_alloc_req.size_class};
       alloc_page = (merge_alloc_req.mode == ALLOC_HOLD) &&
                    (((alloc_addr % (1 << l6_pool_top(merge_alloc_req.pool))) == 0) ||
                     (credits_to_deletes && (hold_of[dut.entry_idx_q][merge_alloc_req.pool] > 0)));
@@ -397,7 +407,18 @@ module tb;
       if (freed[merge_alloc_free.pool].exists(merge_alloc_free.addr)) begin
         $error("block %0d of pool %0d freed twice", merge_alloc_free.addr, merge_alloc_free.pool);
         errors++;
+      end else if (!held[merge_alloc_free.pool].exists(merge_alloc_free.addr)) begin
+        $error("block %0d of pool %0d freed but never handed out", merge_alloc_free.addr, merge_alloc_free.pool);
+        errors++;
+      end else if ((held[merge_alloc_free.pool][merge_alloc_free.addr].vrf != merge_alloc_free.vrf) ||
+                   (held[merge_alloc_free.pool][merge_alloc_free.addr].size_class != merge_alloc_free.size_class)) begin
+        $error("block %0d of pool %0d freed as VRF %0d class %0d, handed out as VRF %0d class %0d",
+               merge_alloc_free.addr, merge_alloc_free.pool, merge_alloc_free.vrf, merge_alloc_free.size_class,
+               held[merge_alloc_free.pool][merge_alloc_free.addr].vrf,
+               held[merge_alloc_free.pool][merge_alloc_free.addr].size_class);
+        errors++;
       end
+      held[merge_alloc_free.pool].delete(merge_alloc_free.addr);
       freed[merge_alloc_free.pool][merge_alloc_free.addr] = 1;
       if (merge_alloc_free.addr < 16'hc000) begin
         free_list[merge_alloc_free.pool].push_back('{addr: merge_alloc_free.addr,
@@ -554,6 +575,11 @@ module tb;
     end
   endtask
 
+  // Blocks reached by the walk below, with the VRF of the group they hang from,
+  // and the unreachable blocks already reported, so a leak fails one entry
+  int reached[L6_NUM_POOLS][int unsigned];
+  bit leaked [L6_NUM_POOLS][int unsigned];
+
   // Every reachable chunk: its cover is the longest route of its parent's
   // stage over its path, its path leads to it, and none of its blocks is freed
   task automatic check_node(input int vrf, input int stage, input int unsigned addr, input bit dense,
@@ -562,6 +588,8 @@ module tb;
     l6_route_t      want;
     l6_leaf_t       leaf;
     l6_pointer_t    pointer;
+    code_word_t     code;
+    sparse_word_t   sparse;
     int             positions;
     if (stage > 1) begin
       cov  = l6_cover_word_t'(read_ram(l6_ram_cover(stage), addr));
@@ -579,6 +607,10 @@ module tb;
         $error("%s: chunk %0d of stage %0d is reachable after its free", label, addr, stage);
         errors++;
       end
+      code   = code_word_t'(read_ram(l6_ram_chunk(stage), addr));
+      sparse = sparse_word_t'(read_ram(l6_ram_chunk(stage), addr));
+      reached[l6_pool_chunk(stage)][addr] = vrf;
+      reached[l6_pool_leaf(stage)][dense ? code.base : sparse.base] = vrf;
       region = {cov.path, 8'h00};
     end
     positions = (stage == 1) ? 64 : 256;
@@ -597,6 +629,7 @@ module tb;
 
   task automatic check_all(input string label);
     code_word_t group;
+    foreach (reached[p]) reached[p].delete();
     for (int vrf = 0; vrf < NUM_VRF; vrf++) begin
       for (int g = 0; g < 1024; g++) begin
         group = code_word_t'(read_ram(L6_RAM_G1, (vrf << 10) | g));
@@ -605,8 +638,30 @@ module tb;
             $error("%s: LF1 segment %0d of group %0d is reachable after its free", label, group.base, g);
             errors++;
           end
+          if (group.base != 0) reached[L6_POOL_LF1][group.base] = vrf;
           check_node(vrf, 1, (vrf << 10) | g, 1'b0, {g[9:0], 118'h0}, 0, label);
         end
+      end
+    end
+
+    // Every block handed out and not freed hangs in the trie of its own VRF
+    foreach (held[p, addr]) begin
+      if (!reached[p].exists(addr)) begin
+        if (!leaked[p].exists(addr)) begin
+          $error("%s: block %0d of pool %0d is held by VRF %0d but unreachable", label, addr, p, held[p][addr].vrf);
+          errors++;
+        end
+        leaked[p][addr] = 1;
+      end else if (reached[p][addr] != held[p][addr].vrf) begin
+        $error("%s: block %0d of pool %0d is held by VRF %0d but reached from VRF %0d", label, addr, p,
+               held[p][addr].vrf, reached[p][addr]);
+        errors++;
+      end
+    end
+    foreach (reached[p, addr]) begin
+      if (!held[p].exists(addr)) begin
+        $error("%s: block %0d of pool %0d is reachable but not held", label, addr, p);
+        errors++;
       end
     end
   endtask
@@ -1022,6 +1077,31 @@ module tb;
     end
   endtask
 
+  // Blocks of one VRF in every pool, for the pool check after a case
+  function automatic void count_held(input int vrf, output int unsigned count[L6_NUM_POOLS]);
+    foreach (count[p]) count[p] = 0;
+    foreach (held[p, addr]) begin
+      if (held[p][addr].vrf == vrf) count[p]++;
+    end
+  endfunction
+
+  task automatic check_pools(input int vrf, input int unsigned baseline[L6_NUM_POOLS], input string label);
+    int unsigned after[L6_NUM_POOLS];
+    int          errors_before;
+    errors_before = errors;
+    count_held(vrf, after);
+    for (int p = 0; p < L6_NUM_POOLS; p++) begin
+      if (after[p] != baseline[p]) begin
+        $error("%s: VRF %0d holds %0d blocks of pool %0d, %0d before its routes were added", label, vrf, after[p], p,
+               baseline[p]);
+        errors++;
+      end
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+    $display("%-44s pools of VRF %0d", label, vrf);
+  endtask
+
   function automatic bit [127:0] v6(input bit [15:0] a, input bit [15:0] b = 0, input bit [15:0] c = 0,
                                     input bit [15:0] d = 0, input bit [15:0] e = 0, input bit [15:0] f = 0,
                                     input bit [15:0] g = 0, input bit [15:0] h = 0);
@@ -1188,6 +1268,54 @@ module tb;
         merge(1, vrf, routes[vrf][pick].prefix, routes[vrf][pick].len, 0, "random delete");
       end else begin
         merge(0, vrf, prefix, len, $urandom_range(1000), "random add");
+      end
+    end
+
+    // An aggregate above a longer route, deleted first and last, then with a
+    // branch node between them, then routes at several stages of one path
+    // deleted in random order. Each case leaves the VRF's pools as it found them.
+    squeeze = 0;
+    begin
+      bit          [127:0] aggregate;
+      bit          [127:0] longer;
+      bit          [127:0] sibling;
+      int unsigned         baseline     [L6_NUM_POOLS];
+      int                  path_lengths [$];
+      aggregate = v6(16'h648f, 16'h534d, 16'hebe7);
+      longer    = v6(16'h648f, 16'h534d, 16'hebe7, 16'h3434, 16'h7c56, 16'hbd26, 16'h7000);
+      sibling   = v6(16'h648f, 16'h534d, 16'hebe7, 16'h3434, 16'h7d56, 16'hbd26, 16'h7000);
+
+      for (int first = 1; first >= 0; first--) begin
+        count_held(1, baseline);
+        merge(0, 1, longer, 100, 300, "/100 for the aggregate above");
+        merge(0, 1, aggregate, 48, 301, "/48 above the /100, held as its cover");
+        if (first) begin
+          merge(1, 1, aggregate, 48, 0, "/48 delete, unchanged node collapses");
+          merge(1, 1, longer, 100, 0, "/100 delete after its aggregate");
+        end else begin
+          merge(1, 1, longer, 100, 0, "/100 delete below its aggregate");
+          merge(1, 1, aggregate, 48, 0, "/48 delete, node removed");
+        end
+        check_pools(1, baseline, first ? "aggregate deleted first" : "aggregate deleted last");
+      end
+
+      count_held(1, baseline);
+      merge(0, 1, longer, 100, 304, "/100 for a branch node");
+      merge(0, 1, sibling, 100, 305, "/100 parting at byte 8");
+      merge(0, 1, aggregate, 48, 306, "/48 above the branch node");
+      merge(1, 1, aggregate, 48, 0, "/48 delete, node over the branch collapses");
+      merge(1, 1, longer, 100, 0, "/100 delete, branch node collapses");
+      merge(1, 1, sibling, 100, 0, "last /100 delete");
+      check_pools(1, baseline, "aggregate over a branch node");
+
+      path_lengths = '{48, 56, 64, 72, 88, 100};
+      for (int round = 0; round < 4; round++) begin
+        count_held(1, baseline);
+        path_lengths.shuffle();
+        foreach (path_lengths[i]) merge(0, 1, longer, path_lengths[i], 310 + i, "route on one path");
+        path_lengths.shuffle();
+        foreach (path_lengths[i]) merge(1, 1, longer, path_lengths[i], 0, "route on one path, delete");
+        check_pools(1, baseline, "routes of one path deleted in random order");
       end
     end
 
