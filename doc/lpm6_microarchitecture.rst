@@ -864,8 +864,7 @@ pointer's stage, the rule is applied (an add replaces an invalid cover or one
 no longer than the route, a delete replaces a cover of the route's length with
 the fallback if the fallback lives at stage s, else clears it), and the word is
 written back when it changed. One cover is in flight at a time, which costs
-about two tokens per cover. A cover of the route's length also counts the route
-as present for the route counters.
+about two tokens per cover.
 
 4.7 Long Entries
 ----------------
@@ -880,7 +879,56 @@ long entry retires. The engine resumes the entry once it is idle and
 cycle after the round start, because the buffer judges a round two cycles after
 its start. The last step also starts a round.
 
-4.8 Holds and the Merge Reserve
+4.8 Route Counts
+----------------
+
+VRF_ROUTES counts the routes of a VRF as their entries retire. In the
+retirement cycle the engine asserts ``merge_regs_route_valid`` for an add whose
+route was absent and for a delete whose route was present, with
+``merge_regs_route_add`` set for the add, so a modify of a present route
+changes no count. The merge decides whether the route is present as listed
+below. A long entry is present when any of its steps finds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Present when
+   * - default route
+     - the VRF's DEF word read before the write is valid
+   * - route of length 1 to 128
+     - the route node holds a leaf of the route's length in the entry's range,
+       or a node directly below the route has a cover of that length, seen in
+       the cover rewrite or the collapse check
+
+Leaves and covers of a route's length are written by the route's own entries
+and by the fallback of a delete inside the route. A node removal or collapse
+only moves them between a node and the covers below it. A fallback of length
+0 writes neither, and only a default route entry writes DEF. An entry merged
+whole finds only what was in the trie at its take. A long add, however, is
+suspended between its steps, and a delete merged in one of its rounds can fall
+back to it. Such a delete writes no fallback in a group that the add's steps
+have not reached. The positions that held the deleted route are left empty
+there, and covers of its length below them are cleared. The add's step writes
+the route there later, and until then the add's delta entry, which is still
+visible, gives the lookups its route. A leaf or cover that a step of a long add
+finds was therefore in the trie before the add was taken.
+
+The count is wrong in the two cases below, because neither the trie nor the
+entry tells them apart from a present route.
+
+* The delta buffer offers the entries of a VRF in the order of their indices,
+  not of their commits, so a delete whose fallback is a pending add can be
+  merged before that add. Its fallback leaves then make the add look present.
+  When a delete of the route overwrites the pending add, the later delete
+  looks present instead. This also happens when the buffer rewrites the
+  fallback of a delete already in merge, because the engine keeps the
+  fallback that the delete had at its take.
+* A route whose positions in its node are all held by longer routes of its
+  own stage has no leaf and no cover. Its delete is not counted, and an add
+  of it counts it again.
+
+4.9 Holds and the Merge Reserve
 -------------------------------
 
 At take the engine loads the entry's hold, ``l6_hold_pages(len)`` when the
@@ -923,8 +971,8 @@ is home and the allocator is quiet.
 
 Each word costs two tokens, one read and one write.
 
-4.9 Checks
-----------
+4.10 Checks
+-----------
 
 ``chn_lpm6_merge_chk`` is bound to ``chn_lpm6_merge`` and asserts the
 properties below.
@@ -953,7 +1001,7 @@ properties below.
    * - handshakes
      - allocation and free requests are held stable until accepted
 
-4.10 Unit Testbench
+4.11 Unit Testbench
 -------------------
 
 ``dv/unit/lpm6_merge`` drives the engine with one entry at a time, models the
@@ -971,10 +1019,13 @@ Entries follow each other at once. From 108 cycles before each entry is offered
 until its retirement, two lookups of every third acceptance cycle are replayed
 against the RAM contents they would have read, combined with the visible entry
 by the delta rule, and compared with the table before the entry (accepted
-before the offer) or after it. It also checks
-route counts, retirement order, rounds, releases and that no freed block is
-reachable. The bench fails when one of the walk cases or copy-back kinds is
-never reached.
+before the offer) or after it. It also checks the route count pulse of every
+entry, retirement order, rounds, releases and that no freed block is
+reachable. Long entries are merged with short adds and deletes in their
+rounds, and a delete in a round takes the long add as its fallback where it
+lies inside it, as the delta buffer gives it. Level-1 routes inside a /9 and
+a /6 are deleted in groups that the adds' steps have and have not reached. The
+bench fails when one of the walk cases or copy-back kinds is never reached.
 
 The merge times below, from offer to retirement at one token in 8 cycles, were
 measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``).
@@ -1011,10 +1062,10 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 
-The whole bench (351 entries, about 185,000 replayed lookups) takes about 14
+The whole bench (359 entries, about 189,000 replayed lookups) takes about 15
 CPU-seconds.
 
-4.11 Limitations
+4.12 Limitations
 ----------------
 
 A long entry does not move on to its next group while the covers of a step

@@ -189,12 +189,27 @@ module chn_lpm6_merge
   // Groups of a long entry
   logic             [     G1_INDEX_W-1:0]                       offer_group;
   logic             [       G1_INDEX_W:0]                       offer_groups;
+  logic             [     G1_INDEX_W-1:0]                       offer_route_group;
+  logic             [     G1_INDEX_W-1:0]                       long_route_mask;
+  logic                                                         fallback_ahead;
 
   assign offer_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W] &
                        ~(G1_INDEX_W'(10'h3ff) >> delta_merge_route.len);
   assign offer_groups = l6_long_entry(
       delta_merge_route.len
   ) ? ((G1_INDEX_W + 1)'(1) << (L6_LEN_W'(G1_INDEX_W) - delta_merge_route.len)) : (G1_INDEX_W + 1)'(1);
+
+  // A delete that falls back to the suspended long add writes no fallback in
+  // a group the add has not reached, because a leaf written there ahead of
+  // the add's step would make the add look present. The step writes the
+  // route later, and the add's delta entry answers lookups until then.
+  assign offer_route_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W];
+  assign long_route_mask = ~(G1_INDEX_W'(10'h3ff) >> long_entry_q.len);
+  assign fallback_ahead = long_suspended_q && !long_entry_q.del && delta_merge_route.del &&
+                          delta_merge_route.fallback.valid && (delta_merge_route.vrf == long_entry_q.vrf) &&
+                          (delta_merge_route.fallback.len == long_entry_q.len) &&
+                          (((offer_route_group ^ long_group_q) & long_route_mask) == '0) &&
+                          (offer_route_group >= long_group_q);
 
   assign entry_long = l6_long_entry(entry_q.len);
   assign entry_last = groups_left_q == (G1_INDEX_W + 1)'(1);
@@ -258,6 +273,9 @@ module chn_lpm6_merge
         hold_first_q    <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
         group_q         <= offer_group;
         groups_left_q   <= offer_groups;
+        if (fallback_ahead) begin
+          entry_q.fallback <= '0;
+        end
         if (l6_long_entry(delta_merge_route.len)) begin
           long_held_q    <= 1'b1;
           long_present_q <= 1'b0;

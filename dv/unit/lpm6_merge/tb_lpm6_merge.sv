@@ -784,6 +784,30 @@ module tb;
   int unsigned passed = 0;
   int unsigned failed = 0;
 
+  // An add counts when its key was absent, a delete when it was present
+  task automatic check_count(input string label, input bit del, input bit existed, input bit counted,
+                             input bit count_add);
+    if (counted != (del ? existed : !existed) || (counted && (count_add == del))) begin
+      $error("%s: route count pulse %0d (add %0d), expected %0d", label, counted, count_add, del ? existed : !existed);
+      errors++;
+    end
+  endtask
+
+  // Routes with one command applied
+  function automatic void apply_route(ref route_s list[$], input bit del, input bit [127:0] prefix, input int len,
+                                      input int nh);
+    int found;
+    found = -1;
+    foreach (list[i]) if ((list[i].len == len) && (list[i].prefix == prefix)) found = i;
+    if (del) begin
+      if (found >= 0) list.delete(found);
+    end else if (found >= 0) begin
+      list[found].nh = nh;
+    end else begin
+      list.push_back('{prefix: prefix, len: len, nh: nh});
+    end
+  endfunction
+
   task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
                        input string label);
     l6_delta_route_t entry;
@@ -874,17 +898,7 @@ module tb;
     entry_count++;
 
     // Reference after the entry
-    if (del) begin
-      if (counted != (existing >= 0)) begin
-        $error("%s: route count pulse %0d, expected %0d", label, counted, existing >= 0);
-        errors++;
-      end
-    end else begin
-      if ((counted != (existing < 0)) || (counted && !count_add)) begin
-        $error("%s: route count pulse %0d, expected %0d", label, counted, existing < 0);
-        errors++;
-      end
-    end
+    check_count(label, del, existing >= 0, counted, count_add);
     routes[vrf] = flight_after[slot];
 
     // Every write has been performed once the entry retires, so the trie is
@@ -912,6 +926,8 @@ module tb;
     int              rounds;
     int              errors_before;
     route_s          applied;
+    route_s          committed     [$];
+    bit              short_existed;
     errors_before = errors;
     prefix   = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
@@ -943,7 +959,10 @@ module tb;
     forever begin
       @(posedge clk);
       if (merge_delta_round_start) rounds++;
-      if (merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(long_idx))) break;
+      if (merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(long_idx))) begin
+        check_count(label, del, existing >= 0, merge_regs_route_valid, merge_regs_route_add);
+        break;
+      end
       if (merge_delta_round_start) begin
         if (next < shorts.size()) begin
           @(negedge clk);
@@ -956,32 +975,26 @@ module tb;
           delta_merge_route.len    = L6_LEN_W'(shorts[next].len);
           delta_merge_route.nh     = (shorts[next].nh < 0) ? '0 : NH_W'(shorts[next].nh);
           delta_merge_route.del    = shorts[next].nh < 0;
+          // The long entry committed first, so a delete inside it falls back to it
           if (shorts[next].nh < 0) begin
-            int covering;
-            covering = longest(vrf, delta_merge_route.prefix, shorts[next].len);
-            if (covering >= 0) begin
-              delta_merge_route.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][covering].len),
-                                             nh: NH_W'(routes[vrf][covering].nh)};
-            end
+            committed = routes[vrf];
+            apply_route(committed, del, prefix, len, nh);
+            committed = committed.find(r) with (r.len < shorts[next].len);
+            delta_merge_route.fallback = longest_in(committed, delta_merge_route.prefix);
           end
           delta_merge_charged = shorts[next].nh >= 0;
+          applied = shorts[next];
+          applied.prefix = applied.prefix & mask_of(applied.len);
+          short_existed = find_route(vrf, applied.prefix, applied.len) >= 0;
           @(posedge clk);
           while (!merge_delta_take) @(posedge clk);
           @(negedge clk);
           delta_merge_valid = 1'b0;
           while (!(merge_delta_retire && (merge_delta_retire_idx == DELTA_IDX_W'(entry_count)))) @(posedge clk);
+          check_count({label, ", short entry"}, applied.nh < 0, short_existed, merge_regs_route_valid,
+                      merge_regs_route_add);
           entry_count++;
-          applied = shorts[next];
-          applied.prefix = applied.prefix & mask_of(applied.len);
-          if (applied.nh < 0) begin
-            if (find_route(vrf, applied.prefix, applied.len) >= 0) begin
-              routes[vrf].delete(find_route(vrf, applied.prefix, applied.len));
-            end
-          end else if (find_route(vrf, applied.prefix, applied.len) < 0) begin
-            routes[vrf].push_back(applied);
-          end else begin
-            routes[vrf][find_route(vrf, applied.prefix, applied.len)].nh = applied.nh;
-          end
+          apply_route(routes[vrf], applied.nh < 0, applied.prefix, applied.len, applied.nh);
           next++;
           @(negedge clk);
           round_done = 1'b1;
@@ -990,14 +1003,7 @@ module tb;
     end
 
     // The long entry last
-    existing = find_route(vrf, prefix, len);
-    if (del) begin
-      if (existing >= 0) routes[vrf].delete(existing);
-    end else if (existing >= 0) begin
-      routes[vrf][existing].nh = nh;
-    end else begin
-      routes[vrf].push_back('{prefix: prefix, len: len, nh: nh});
-    end
+    apply_route(routes[vrf], del, prefix, len, nh);
     repeat (L6_LATENCY + 8) @(posedge clk);
     probe_all(vrf, prefix, len, label);
     foreach (shorts[i]) probe_all(vrf, shorts[i].prefix & mask_of(shorts[i].len), shorts[i].len, label);
@@ -1159,6 +1165,19 @@ module tb;
       shorts.delete();
       shorts.push_back('{prefix: v6(16'h3002, 16'h0005), len: 40, nh: 95});
       long_with_rounds(1, 0, v6(16'h3000), 8, 0, shorts, "long /8 delete with a short add in its rounds");
+
+      // Level-1 routes deleted inside a long add, falling back to it, in
+      // groups that its steps have not reached and in one they have
+      merge(0, 0, v6(16'h5040), 12, 100, "/12 in the second group of a /9");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h5040), len: 12, nh: -1});
+      long_with_rounds(0, 0, v6(16'h5000), 9, 101, shorts, "long /9 add, its /12 deleted before the step");
+      merge(0, 0, v6(16'h63c5), 16, 102, "/16 in the last group of a /6");
+      merge(0, 0, v6(16'h6000), 12, 103, "/12 in the first group of a /6");
+      shorts.delete();
+      shorts.push_back('{prefix: v6(16'h63c5), len: 16, nh: -1});
+      shorts.push_back('{prefix: v6(16'h6000), len: 12, nh: -1});
+      long_with_rounds(0, 0, v6(16'h6000), 6, 104, shorts, "long /6 add, its /16 and /12 deleted");
     end
 
     // Covers of many nodes below one route: 128 /64s parting at byte 6, then
