@@ -37,6 +37,10 @@ COCOTB_SEED       ?= 1
 COCOTB_TIMEOUT    ?= 3600
 COCOTB_RANDOM_SEEDS ?= --two-state=random:7
 
+# Start states of the tests named in COCOTB_RANDOM_STATES_<build>, each run
+# once from every state below as well as from the one above
+COCOTB_START_STATES ?= 3 11 19 29 41
+
 # Builds of the suite, each with its parameters, its core for a random start
 # state and its runs from that state. Further blocks add theirs in their own
 # test lists.
@@ -87,6 +91,10 @@ SUBMAKE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(NPROC))
 cocotb_order = $(foreach test,$(COCOTB_SLOW_$(1)),$(filter $(test),$(COCOTB_TESTS_$(1)))) \
                $(filter-out $(COCOTB_SLOW_$(1)),$(COCOTB_TESTS_$(1)))
 
+# $(1) build
+cocotb_start_runs = $(foreach test,$(COCOTB_RANDOM_STATES_$(1)),$(foreach state,$(COCOTB_START_STATES),\
+                      $(COCOTB_DIR)/$(1)/random_init_$(state)/$(test)/results.xml))
+
 # Each run leaves its user, system and wall seconds in cpu.txt beside its log,
 # from the shell's timer, which counts the simulator and all that it starts.
 # $(1) build
@@ -96,10 +104,13 @@ $(COCOTB_DIR)/$(1)/results.xml: FORCE
 	@mkdir -p $(COCOTB_DIR)/$(1)
 	@$$(MAKE) --no-print-directory -k $$(SUBMAKE_JOBS) \
 	  $(foreach test,$(call cocotb_order,$(1)),$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
-	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) || true
+	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) \
+	  $(call cocotb_start_runs,$(1)) || true
 	@$(PYTHON) dv/cocotb/merge_results.py --build $(1) --out $$@ \
 	  $(foreach test,$(COCOTB_TESTS_$(1)),$(test)=$(COCOTB_DIR)/$(1)/$(test)/results.xml) \
-	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(test)[random_init]=$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml)
+	  $(foreach test,$(COCOTB_RANDOM_INIT_$(1)),$(test)[random_init]=$(COCOTB_DIR)/$(1)/random_init/$(test)/results.xml) \
+	  $(foreach test,$(COCOTB_RANDOM_STATES_$(1)),$(foreach state,$(COCOTB_START_STATES),\
+	    $(test)[random_init_$(state)]=$(COCOTB_DIR)/$(1)/random_init_$(state)/$(test)/results.xml))
 
 $(COCOTB_DIR)/$(1)/random_init/%/results.xml: FORCE
 	@mkdir -p $$(@D)
@@ -108,6 +119,15 @@ $(COCOTB_DIR)/$(1)/random_init/%/results.xml: FORCE
 	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
 	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) $(COCOTB_RANDOM_SEEDS) --two-state-module $(COCOTB_CORE_$(1)) \
 	  > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc
+
+# The stem is <state>/<test>
+$(COCOTB_DIR)/$(1)/random_init_%/results.xml: FORCE
+	@mkdir -p $$(@D)
+	@echo "cocotb: $(1) $$(notdir $$*) from random start state $$(patsubst %/,%,$$(dir $$*))"
+	@TIMEFORMAT='%U %S %R'; { time $(call COCOTB_ENV,$(1),$$(notdir $$*),$$(abspath $$@)) timeout $(COCOTB_TIMEOUT) \
+	  $(SIMULATOR) sim $(COCOTB_FILES_$(1)) --top chn_$(1)_top $(addprefix -G ,$(COCOTB_PARAMS_$(1))) \
+	  --timescale 1ns/1ps -vpi $(COCOTB_VPI) --seed $(COCOTB_SEED) --two-state=random:$$(patsubst %/,%,$$(dir $$*)) \
+	  --two-state-module $(COCOTB_CORE_$(1)) > $$(@D)/sim.log 2>&1; } 2> $$(@D)/cpu.txt; echo $$$$? > $$(@D)/sim.rc
 
 $(COCOTB_DIR)/$(1)/%/results.xml: FORCE
 	@mkdir -p $$(@D)
