@@ -98,6 +98,22 @@ def test_fallback():
     assert table.fallback(0, 0, 0) == (0, 0, 0)
 
 
+def test_route_count():
+    table = RouteTable()
+    assert table.count(0) == 0
+    table.commit(1, route(OP_ADD, "2080::/9", 1))
+    table.commit(2, route(OP_ADD, "20c0::/12", 2))
+    table.commit(3, route(OP_ADD, "::/0", 3))
+    table.commit(4, route(OP_MODIFY, "20c0::/12", 4))
+    assert table.count(0) == 3 and table.count(1) == 0
+    table.commit(5, route(OP_DELETE, "20c0::/12"))
+    table.commit(6, route(OP_DELETE, "2001:db8::/32"))
+    assert table.count(0) == 2 and table.count(0, 4) == 3
+    for text in ("2080::/9", "::/0"):
+        table.commit(7, route(OP_DELETE, text))
+    assert table.count(0) == 0
+
+
 def test_prefix_mask():
     assert prefix_mask(0) == 0
     assert prefix_mask(128) == (1 << 128) - 1
@@ -227,6 +243,22 @@ def test_state_at_rest():
     assert state.problems()
     state.free[0] -= 2
     assert not state.problems()
+
+
+def test_idle_pools():
+    for shift, pages in ((0, 1024), (4, 64)):
+        idle = PoolState.empty(2, shift)
+        assert idle.free[0] == pages - 1 and idle.free[chunk_pool(5)] == pool_pages(chunk_pool(5), shift)
+        assert not any(map(any, idle.owned)) and not any(map(any, idle.held))
+        assert not idle.differences(PoolState.empty(2, shift))
+
+    # Two pages left owned after the last route went still add up
+    leaked = PoolState.empty(2, 4)
+    for pool in (chunk_pool(5), leaf_pool(5)):
+        leaked.owned[0][pool] = 1
+        leaked.free[pool] -= 1
+    assert not leaked.problems()
+    assert len(leaked.differences(PoolState.empty(2, 4))) == 4
 
 
 def test_bounds():

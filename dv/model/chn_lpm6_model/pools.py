@@ -203,6 +203,21 @@ class PoolState:
         """Free pages left after the reserve and every pledge."""
         return self.free[pool] - RESERVE - self.pledged(pool)
 
+    def differences(self, other):
+        """POOL_FREE, POOL_OWNED and POOL_HELD values that read otherwise than in other."""
+        found = []
+        for pool in range(NUM_POOLS):
+            if self.free[pool] != other.free[pool]:
+                found.append(f"{pool_name(pool)}: POOL_FREE {self.free[pool]}, expected {other.free[pool]}")
+            for vrf in range(len(self.owned)):
+                for name, seen, expected in (
+                    ("POOL_OWNED", self.owned[vrf][pool], other.owned[vrf][pool]),
+                    ("POOL_HELD", self.held[vrf][pool], other.held[vrf][pool]),
+                ):
+                    if seen != expected:
+                        found.append(f"{pool_name(pool)}: {name} of VRF {vrf} {seen}, expected {expected}")
+        return found
+
     def problems(self):
         """Broken invariants of a quiescent state (no entry pending, reclaim done)."""
         found = []

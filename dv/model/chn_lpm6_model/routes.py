@@ -48,6 +48,7 @@ class RouteTable(Ipv4RouteTable):
         return False, 0, 0
 
     def count(self, vrf, cycle=FOREVER):
+        """VRF_ROUTES once every entry has retired: the routes present, the default route included."""
         return sum(1 for key, history in self.routes.items() if key[0] == vrf and history.at(cycle) is not None)
 
     def changed_since(self, vrf, cycle):
