@@ -69,7 +69,9 @@ the update path and the allocator, and the short top-level tests in
 ``COVERAGE_RUNS_lpm6`` of the test list, which reach the front end, the
 register block, the merge cases, the lookup paths and the reset points. Every
 other top-level test is named in ``COVERAGE_SKIP_lpm6`` and runs only in
-``make test``. Three testbenches are left out. The merge engine testbench
+``make test``. The tests of section 3.10 are among them, because the merge
+cases they drive are reached by the coverage runs already and those runs are
+over their processor budget. Three testbenches are left out. The merge engine testbench
 cannot be built on Verilator in a useful time, because Verilator inlines its
 table walks at every call (577 MB of C++). The lookup testbench took 1.8
 CPU-minutes to build for a run of one CPU-second, and the coverage runs reached
@@ -116,16 +118,27 @@ two cover points are listed as known issues (section 3.5).
 ------------------------
 
 ``make test`` runs every top-level test of ``COCOTB_TESTS_lpm6`` on the
-simulator, two of them again from a random start state, and all five unit
-testbenches. ``make coverage`` builds the top-level model and the update path
-and allocator testbenches on Verilator and makes the coverage runs of section
-2.1. ``make capacity-lpm6`` holds the full-size runs. The table below gives the
-processor time (user plus system, in seconds) of each run. The test column
-was measured on the simulator by the runs of ``make test`` and the coverage
-column on Verilator by the runs of ``make coverage``, each started through its
-own target, three at a time, on a machine shared with other jobs at a load of
-about 30 on 8 cores, so the times are above those of a quiet machine. The IPv6 share of ``make test`` was 22.3 CPU-minutes and that of
-``make coverage`` 16.5, of which 10.5 went to building the three models.
+simulator, three of them again from a random start state and
+``test_insert_above_deeper`` from each of the five start states of
+``COCOTB_START_STATES``, and all five unit testbenches. ``make coverage``
+builds the top-level model and the update path and allocator testbenches on
+Verilator and makes the coverage runs of section 2.1. ``make capacity-lpm6``
+holds the full-size runs. The table below gives the processor time (user plus
+system, in seconds) of each run. The test column was measured on the
+simulator by the runs of ``make test`` and the coverage column on Verilator by
+the runs of ``make coverage``, each started through its own target, three at a
+time, on a machine shared with other jobs at a load of about 30 on 8 cores, so
+the times are above those of a quiet machine. The IPv6 share of ``make test``
+was 22.3 CPU-minutes and that of ``make coverage`` 16.5, of which 10.5 went to
+building the three models.
+
+The rows of the tests of section 3.10 were measured through their own result
+files, two runs at a time, on RTL where each of them fails except
+``test_insert_above_random`` from the usual start state and
+``test_insert_above_deeper`` from the usual start state and from start state
+11. A failing run stops at its 40th error or at its first failed check, so
+these times are below those of passing runs, and they are left out of the
+total.
 
 ==============================================  ============  ============
 Run                                                     Test      Coverage
@@ -169,8 +182,20 @@ Run                                                     Test      Coverage
 ``test_mc6_new_node``                                     37
 ``test_mc6_cover_before_retire``                          28
 ``test_mc6_reclaim``                                      61
+``test_insert_above_deeper``                              11
+``test_insert_above_random``                              29
+``test_collapse_pages``                                   21
+``test_path_delete_pages``                                39
+``test_long_route_count``                                 22
+``test_fallback_count``                                   15
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
+``test_insert_above_random``, random start                 5
+``test_insert_above_deeper``, start state 3                6
+``test_insert_above_deeper``, start state 11              12
+``test_insert_above_deeper``, start state 19               7
+``test_insert_above_deeper``, start state 29               7
+``test_insert_above_deeper``, start state 41               7
 ``dv/unit/lpm6_update``                                   33            26
 ``dv/unit/lpm6_alloc``                                     6             3
 ``dv/unit/lpm6_merge``                                    15
@@ -752,6 +777,64 @@ table below gives the cover point that records the shape each one needs.
        reclaim delay.
      - allocator unit testbench, ``test_command_errors``, ``test_long_skip``
      - ``chn_alloc_chk.c6_reclaim``
+
+3.10 Merge results, pages and counts
+------------------------------------
+
+The scenarios below check three rules of the interface specification where
+merges meet: results never change while a route node is inserted above a
+deeper node (sections 4.2 and 8), every page returns to its pool once a VRF
+has no route left (section 7.5), and VRF_ROUTES counts the routes present
+(section 9.2). Their tests run in ``make test`` only, and every result,
+register read and page count is compared with the reference model. The
+cover point column names the point that records the shape, which the
+coverage runs of section 2.1 reach without these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 28 20
+
+   * - Name
+     - Scenario
+     - Tests
+     - Cover point
+   * - M-1
+     - A /43 is committed right behind a /103 below it, so its route node is
+       built above the /103's node, with every port looking up the /43 and
+       the addresses that leave the /103's path at each bit. The test also
+       runs from each random start state of ``COCOTB_START_STATES``.
+     - ``test_insert_above_deeper``
+     - ``chn_lpm6_merge_chk.c_case_above``
+   * - M-2
+     - Shallow routes (/43, /46, /76, /11, /32) are committed above deeper
+       routes of random lengths, together with other routes of their groups,
+       on a fixed seed.
+     - ``test_insert_above_random``
+     - ``chn_lpm6_merge_chk.c_case_above``
+   * - M-3
+     - A /48 held only as the cover of a /100's node is deleted before and
+       after the /100, alone and above a branch node, and every pool is
+       checked against its reset value after each order.
+     - ``test_collapse_pages``
+     - ``chn_lpm6_merge_chk.c_node_collapsed``
+   * - M-4
+     - Routes at eight stage boundaries of one path are added and deleted in
+       random orders on a fixed seed, with the same pool check.
+     - ``test_path_delete_pages``
+     - ``chn_lpm6_merge_chk.c_node_removed``
+   * - M-5
+     - A level-1 route inside a /9 or a /6 is deleted, back to that route,
+       100 to 300 cycles after the long route commits, while its group steps
+       are under way. VRF_ROUTES is read after each delete and after the long
+       route is deleted.
+     - ``test_long_route_count``
+     - ``chn_lpm6_merge_chk.c_take_in_round``
+   * - M-6
+     - A delete is left pending while a route above it in the same stage
+       commits, so the delete's fallback is written before that route merges,
+       and VRF_ROUTES is read.
+     - ``test_fallback_count``
+     - ``chn_delta_chk.c6_fallback_rewrite_pending``
 
 4. Cover of a Node With a New Parent
 ====================================

@@ -127,12 +127,17 @@ async def at_rest(env, check_counts=True):
     await env.cycles(SETTLE)
     state = await env.know_pools()
     if check_counts:
-        for vrf in range(env.num_vrf):
-            seen = await env.read(reg.vrf_routes(vrf)) & 0x1FFFF
-            expected = env.table.count(vrf)
-            if seen != expected:
-                env.error(f"VRF_ROUTES[{vrf}] reads {seen}, the model has {expected} routes")
+        await check_route_counts(env, "at rest")
     return state
+
+
+async def check_route_counts(env, what):
+    """VRF_ROUTES of every VRF against the model, once every entry has retired."""
+    for vrf in range(env.num_vrf):
+        seen = await env.read(reg.vrf_routes(vrf)) & ROUTES_MASK
+        expected = env.table.count(vrf)
+        if seen != expected:
+            env.error(f"{what}: VRF_ROUTES[{vrf}] reads {seen}, the model has {expected} routes")
 
 
 async def check_counters(env):

@@ -5,6 +5,7 @@
 import cocotb
 
 import chn_lpm6_cases as cases
+import chn_lpm6_merge_cases as merge_cases
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -200,3 +201,33 @@ async def test_mc6_cover_before_retire(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_mc6_reclaim(dut):
     await cases.mc6_reclaim(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_insert_above_deeper(dut):
+    await merge_cases.insert_above_deeper(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_insert_above_random(dut):
+    await merge_cases.insert_above_random(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_collapse_pages(dut):
+    await merge_cases.collapse_pages(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_path_delete_pages(dut):
+    await merge_cases.path_delete_pages(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_long_route_count(dut):
+    await merge_cases.long_route_count(dut)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="us")
+async def test_fallback_count(dut):
+    await merge_cases.fallback_count(dut)

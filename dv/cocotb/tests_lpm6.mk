@@ -18,10 +18,16 @@ COCOTB_TESTS_lpm6 := test_init_registers test_pool_query_wait test_command_error
                      test_reset_mid_merge test_reset_first_cycle test_reset_status_held test_lookup_share \
                      test_share_setting test_fairness \
                      test_update_latency test_sustained_updates test_mc6_collapse_cover test_mc6_new_node \
-                     test_mc6_cover_before_retire test_mc6_reclaim
+                     test_mc6_cover_before_retire test_mc6_reclaim test_insert_above_deeper \
+                     test_insert_above_random test_collapse_pages test_path_delete_pages test_long_route_count \
+                     test_fallback_count
 
 # Tests run again from a random start state of every flop and memory
-COCOTB_RANDOM_INIT_lpm6 := test_reset_first_cycle test_small_table
+COCOTB_RANDOM_INIT_lpm6 := test_reset_first_cycle test_small_table test_insert_above_random
+
+# Tests run again from each of several random start states, for faults that
+# show from some start states only
+COCOTB_RANDOM_STATES_lpm6 := test_insert_above_deeper
 
 # Runs that take longest, started first
 COCOTB_SLOW_lpm6 := test_update_latency test_review_v6_4 test_churn test_sustained_updates test_review_v6_3 \
@@ -31,7 +37,9 @@ COCOTB_SLOW_lpm6 := test_update_latency test_review_v6_4 test_churn test_sustain
 # the short tests below, which reach the front end, the register block, the
 # merge cases, the lookup paths and the reset points. The rest run only in the
 # test target, because the top-level model runs no faster on Verilator than on
-# the simulator.
+# the simulator. The tests of merge results, pages and route counts at the
+# end of the test list stay out, because the runs below already reach the
+# merge cases they drive and the coverage runs are over their time budget.
 COVERAGE_RUNS_lpm6 := test_init_registers test_pool_query_wait test_command_errors test_queue_full \
                       test_reset_first_cycle test_reset_status_held test_long_skip test_covering_route \
                       test_stage15_dense_steps test_long_entry_steps test_reset_mid_traffic test_fairness
