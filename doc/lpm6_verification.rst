@@ -134,7 +134,6 @@ building the three models.
 
 The rows of the tests of section 3.10 were measured through their own result
 files, two runs at a time, on RTL where each of them fails except
-``test_insert_above_random`` from the usual start state and
 ``test_insert_above_deeper`` from the usual start state and from start state
 11. A failing run stops at its 40th error or at its first failed check, so
 these times are below those of passing runs, and they are left out of the
@@ -183,11 +182,11 @@ Run                                                     Test      Coverage
 ``test_mc6_cover_before_retire``                          28
 ``test_mc6_reclaim``                                      61
 ``test_insert_above_deeper``                              11
-``test_insert_above_random``                              29
-``test_collapse_pages``                                   21
+``test_insert_above_random``                              31
+``test_collapse_pages``                                   22
 ``test_path_delete_pages``                                39
-``test_long_route_count``                                 22
-``test_fallback_count``                                   15
+``test_long_route_count``                                 20
+``test_fallback_count``                                   13
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
 ``test_insert_above_random``, random start                 5
@@ -808,7 +807,8 @@ coverage runs of section 2.1 reach without these tests.
    * - M-2
      - Shallow routes (/43, /46, /76, /11, /32) are committed above deeper
        routes of random lengths, together with other routes of their groups,
-       on a fixed seed.
+       on a fixed seed. Every route is then deleted in a random order, and
+       every pool is checked against its reset value.
      - ``test_insert_above_random``
      - ``chn_lpm6_merge_chk.c_case_above``
    * - M-3
@@ -826,13 +826,15 @@ coverage runs of section 2.1 reach without these tests.
      - A level-1 route inside a /9 or a /6 is deleted, back to that route,
        100 to 300 cycles after the long route commits, while its group steps
        are under way. VRF_ROUTES is read after each delete and after the long
-       route is deleted.
+       route is deleted. Every pool is checked against its reset value at
+       the end.
      - ``test_long_route_count``
      - ``chn_lpm6_merge_chk.c_take_in_round``
    * - M-6
      - A delete is left pending while a route above it in the same stage
        commits, so the delete's fallback is written before that route merges,
-       and VRF_ROUTES is read.
+       and VRF_ROUTES is read. Every pool is checked against its reset value
+       at the end.
      - ``test_fallback_count``
      - ``chn_delta_chk.c6_fallback_rewrite_pending``
 

@@ -22,7 +22,7 @@ from chn_lpm6_env import add, delete
 from chn_lpm6_model import PoolState, prefix_mask
 from chn_routes6 import SEEDS, below
 
-GROUP_BITS  = 10
+GROUP_BITS = 10
 
 
 def departures(generator, vrf, length, prefix, shallow, per_bit=1):
@@ -84,6 +84,7 @@ async def insert_above_random(dut, siblings=2, watch=600):
     env = await start(dut, "corners")
     generator = random.Random(SEEDS["corners"] + 26)
     commits = []
+    everything = []
     for index, (shallow, lowest, highest) in enumerate(INSERT_SHAPES):
         vrf = index % env.num_vrf
         region = generator.getrandbits(128) & prefix_mask(shallow)
@@ -92,6 +93,7 @@ async def insert_above_random(dut, siblings=2, watch=600):
         addresses = probe_addresses(generator, keys + [(vrf, shallow, region)], per_route=4)
         for key in keys:
             addresses += departures(generator, *key, shallow)
+        everything += addresses
         env.all_ports(address_source(generator, addresses))
 
         # The deep route alone first, then the rest back to back
@@ -105,8 +107,14 @@ async def insert_above_random(dut, siblings=2, watch=600):
         commits += [record.status_cycle for record in records]
         await env.wait_merged(poll=8)
         await env.cycles(watch)
+
+    # Every route deleted in a random order, so nodes collapse under lookups
+    env.all_ports(address_source(generator, everything))
+    removals = [delete(*key) for key in sorted(env.table.active())]
+    generator.shuffle(removals)
+    commits += await send_all(env, removals, gap=(0, 300))
     await windows_covered(env, commits)
-    await at_rest(env)
+    await idle_pools(env, "every inserted route deleted")
     await finish(env)
 
 
@@ -115,7 +123,7 @@ async def insert_above_random(dut, siblings=2, watch=600):
 # -----------------------------------------------------------------------------
 
 COLLAPSE_DEEP    = "648f:534d:ebe7:3434:7c56:bd26:7000::/100"
-COLLAPSE_SIBLING = "648f:534d:ebe7:3434:7c56:bd26:8000::/100"
+COLLAPSE_SIBLING = "648f:534d:ebe7:3434:8c56:bd26:7000::/100"
 COLLAPSE_SHALLOW = "648f:534d:ebe7::/48"
 
 
@@ -220,7 +228,7 @@ async def long_route_count(dut, vrf=0):
         await send_all(env, [delete(vrf, *long_key)])
         await env.wait_merged(poll=8)
         await check_route_counts(env, f"/{long_key[0]} deleted after round {index}")
-    await at_rest(env)
+    await idle_pools(env, "every long route deleted")
     await finish(env)
 
 
@@ -250,5 +258,5 @@ async def fallback_count(dut, vrf=1):
         await env.wait_merged(poll=8)
         await check_route_counts(env, f"/{outer} committed over a pending delete of a /{inner} inside it")
         await send_all(env, [delete(vrf, *outer_key), delete(vrf, *blocker)])
-    await at_rest(env)
+    await idle_pools(env, "every route deleted")
     await finish(env)
