@@ -185,8 +185,8 @@ Run                                                     Test      Coverage
 ``test_insert_above_random``                              31
 ``test_collapse_pages``                                   22
 ``test_path_delete_pages``                                39
-``test_long_route_count``                                 20
-``test_fallback_count``                                   13
+``test_long_route_count``                                 18
+``test_fallback_count``                                   12
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
 ``test_insert_above_random``, random start                 5

@@ -188,8 +188,7 @@ async def path_delete_pages(dut, rounds=2, vrf=1):
 
 def group_prefix(long_length, long_prefix, length, group, generator):
     """A prefix of length inside the long route and inside its level-1 group number group."""
-    free = GROUP_BITS - long_length
-    prefix = long_prefix | group << (128 - GROUP_BITS) if free > 0 else long_prefix
+    prefix = long_prefix | group << (128 - GROUP_BITS)
     return below(generator, prefix, GROUP_BITS, length) if length > GROUP_BITS else prefix & prefix_mask(length)
 
 
@@ -241,11 +240,11 @@ async def fallback_count(dut, vrf=1):
     env = await start(dut, "corners")
     generator = random.Random(SEEDS["corners"] + 30)
     base = (0x3 << 125) | generator.getrandbits(125)
-    keys = [(vrf, length, base & prefix_mask(length)) for pair in FALLBACK_PAIRS for length in pair]
-    env.all_ports(address_source(generator, probe_addresses(generator, keys)), valid_rate=0.5)
     for index, (inner, outer) in enumerate(FALLBACK_PAIRS):
         region = below(generator, base, 8, 128)
         inner_key, outer_key = (inner, region & prefix_mask(inner)), (outer, region & prefix_mask(outer))
+        keys = [(vrf, *inner_key), (vrf, *outer_key)]
+        env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)), valid_rate=0.5)
         await send_all(env, [add(vrf, *inner_key, 700 + index)])
         await env.wait_merged(poll=8)
 
