@@ -808,7 +808,8 @@ coverage runs of section 2.1 reach without these tests.
      - Shallow routes (/43, /46, /76, /11, /32) are committed above deeper
        routes of random lengths, together with other routes of their groups,
        on a fixed seed. Every route is then deleted in a random order, and
-       every pool is checked against its reset value.
+       every pool is checked against its reset value. The test also runs
+       from a random start state.
      - ``test_insert_above_random``
      - ``chn_lpm6_merge_chk.c_case_above``
    * - M-3
