@@ -225,8 +225,8 @@ mutants-proofs:
 # Synthesis
 # -----------------------------------------------------------------------------
 
-# Both LPM builds, the ECMP resolver and the IPv6 engine, at full size. The
-# IPv6 engine takes the LPM constraints, whose port groups it shares.
+# Both LPM builds, the ECMP resolver and the IPv6 engine, at full size. Each
+# block takes the SDC of its layout build, and rpf2 takes the LPM's.
 SYNTH_BLOCKS    := $(BUILDS) ecmp lpm6
 SYNTH_SUMMARIES := $(SYNTH_BLOCKS:%=$(BUILD)/synth/%/summary.txt)
 
