@@ -346,13 +346,25 @@ module chn_lpm6_merge
   assign merge_regs_route_vrf = entry_q.vrf;
   assign merge_regs_route_add = !entry_q.del;
 
+  // The store's pool is matched against each pool rather than used as an
+  // index, because its 5 bits can number past the 29 pools
+  logic store_hold_open;
+
+  always_comb begin
+    store_hold_open = 1'b0;
+    for (int unsigned pool = 0; pool < L6_NUM_POOLS; pool++) begin
+      if (store_alloc_pool == l6_pool_t'(pool)) begin
+        store_hold_open = hold_left_q[pool] != '0;
+      end
+    end
+  end
+
   // The copy-back runs only while the store is idle, so the two never ask together
   assign merge_alloc_req_valid = store_alloc_req_valid || reloc_alloc_req_valid;
   assign merge_alloc_req.vrf = entry_q.vrf;
   assign merge_alloc_req.pool = reloc_busy ? reloc_alloc_pool : store_alloc_pool;
   assign merge_alloc_req.size_class = reloc_busy ? reloc_alloc_class : store_alloc_class;
-  assign merge_alloc_req.mode = reloc_busy ? ALLOC_OWN :
-                                (hold_left_q[store_alloc_pool] != '0) ? ALLOC_HOLD : ALLOC_RESERVE;
+  assign merge_alloc_req.mode = reloc_busy ? ALLOC_OWN : store_hold_open ? ALLOC_HOLD : ALLOC_RESERVE;
   assign merge_alloc_free_valid = store_alloc_free_valid || reloc_alloc_free_valid;
   assign merge_alloc_free = reloc_busy ? reloc_alloc_free : store_alloc_free;
 

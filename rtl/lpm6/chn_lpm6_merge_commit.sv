@@ -112,6 +112,7 @@ module chn_lpm6_merge_commit
   // ===========================================================================
 
   l6_ram_t                         child_cover_ram;
+  logic                            child_ram_ready;
   logic                            child_rsp_valid;
   // verilator lint_off UNUSEDSIGNAL
   l6_cover_word_t                  child_rsp_word;
@@ -128,12 +129,15 @@ module chn_lpm6_merge_commit
       child_cover_ram_q <= '0;
     end else begin
       child_stage_q     <= child_pointer.stage;
-      child_cover_ram_q <= l6_ram_cover(32'(child_pointer.stage));
+      child_cover_ram_q <= m6_ram_cover(child_pointer.stage);
     end
   end
 
+  // The response and the queue count of the cover RAM are taken only once its
+  // number belongs to the child, and the response only for the child read
   assign child_cover_ram = child_cover_ram_q;
-  assign child_rsp_valid = ram_merge_rsp[child_cover_ram].valid;
+  assign child_ram_ready = child_stage_q == child_pointer.stage;
+  assign child_rsp_valid = child_read_q && child_ram_ready && ram_merge_rsp[child_cover_ram].valid;
   assign child_rsp_word  = l6_cover_word_t'(ram_merge_rsp[child_cover_ram].rdata[L6_COVER_W-1:0]);
   assign default_rsp     = l6_route_t'(ram_merge_rsp[L6_RAM_DEF].rdata[L6_ROUTE_W-1:0]);
 
@@ -153,13 +157,13 @@ module chn_lpm6_merge_commit
   assign commit_seq_collapse = entry.del && ((job == JOB_ROUTE) || (job == JOB_PARENT)) && !walk.node_group &&
                                !build_seq_result.routes && (build_seq_result.pointers == 2'd1);
   assign commit_seq_child_keep = collapse_check_q && child_rsp_valid && child_cover_after.valid;
-  assign commit_seq_child_done = (!child_read_q && (child_stage_q == child_pointer.stage)) || child_rsp_valid;
+  assign commit_seq_child_done = (!child_read_q && child_ram_ready) || child_rsp_valid;
 
   always_comb begin
     commit_seq_child_read       = '0;
     commit_seq_child_read.ram   = child_cover_ram;
     commit_seq_child_read.addr  = child_pointer.addr;
-    commit_seq_child_read_valid = (child_stage_q == child_pointer.stage) && (ramq_commit_count[child_cover_ram] == '0);
+    commit_seq_child_read_valid = child_ram_ready && (ramq_commit_count[child_cover_ram] == '0);
   end
 
   // ===========================================================================
@@ -278,9 +282,7 @@ module chn_lpm6_merge_commit
               reloc_rec_q.ref_ram  <= l6_ram_t'(L6_RAM_G1);
               reloc_rec_q.ref_addr <= walk.group_addr;
             end else begin
-              reloc_rec_q.ref_ram <= (reloc_parent.stage == L6_STAGE_W'(1)) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(
-                  32'(reloc_parent.stage)
-              );
+              reloc_rec_q.ref_ram  <= m6_ram_leaf(reloc_parent.stage);
               reloc_rec_q.ref_addr <= reloc_parent.leaf_addr;
               reloc_rec_q.ref_lane <= reloc_parent.leaf_lane;
             end
@@ -337,9 +339,7 @@ module chn_lpm6_merge_commit
             store_cmd_q <= '0;
             store_cmd_q.kind <= M6_STORE_COMMIT;
             store_cmd_q.commit.write <= 1'b1;
-            store_cmd_q.commit.ram <= (commit_node.stage == L6_STAGE_W'(1)) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(
-                32'(commit_node.stage)
-            );
+            store_cmd_q.commit.ram <= m6_ram_leaf(commit_node.stage);
             store_cmd_q.commit.addr <= commit_node.leaf_addr;
             store_cmd_q.commit.data <= L6_RAM_DATA_W'(commit_word);
             store_cmd_q.commit_cover_valid <= commit_cover_q;

@@ -105,7 +105,7 @@ module chn_lpm6_merge_cover
 
   state_e                           state_q;
   logic                             running_q;
-  logic           [ L6_STAGE_W-1:0] stage_q;
+  l6_ram_t                          ram_q;
   logic           [POOL_ADDR_W-1:0] addr_q;
   l6_cover_word_t                   word_q;
   l6_ram_t                          ram;
@@ -114,7 +114,7 @@ module chn_lpm6_merge_cover
   l6_cover_word_t                   rule_word;
   logic                             rule_match;
 
-  assign ram        = l6_ram_cover(32'(stage_q));
+  assign ram        = ram_q;
   assign room       = ramq_cover_count[ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
   assign read_word  = l6_cover_word_t'(ram_merge_rsp[ram].rdata[L6_COVER_W-1:0]);
   assign item_pop   = (state_q == ST_IDLE) && running_q && item_valid;
@@ -148,7 +148,7 @@ module chn_lpm6_merge_cover
     if (!rst_n) begin
       state_q           <= ST_IDLE;
       running_q         <= 1'b0;
-      stage_q           <= L6_STAGE_W'(L6_FIRST_CHUNK);
+      ram_q             <= '0;
       addr_q            <= '0;
       word_q            <= '0;
       cover_seq_present <= 1'b0;
@@ -160,8 +160,9 @@ module chn_lpm6_merge_cover
       case (state_q)
         ST_IDLE: begin
           if (item_pop) begin
-            {stage_q, addr_q} <= item_data;
-            state_q           <= ST_READ;
+            ram_q   <= m6_ram_cover(item_data[ITEM_W-1-:L6_STAGE_W]);
+            addr_q  <= item_data[POOL_ADDR_W-1:0];
+            state_q <= ST_READ;
           end else if (running_q && !seq_cover_start) begin
             running_q <= 1'b0;
           end

@@ -42,6 +42,7 @@ module chn_lpm6_merge_node
     output l6_ram_t node_seq_header_ram,
     output l6_ram_t node_seq_cover_ram,
     output l6_ram_t node_seq_leaf_ram,
+    output logic    node_seq_rams_ready,
 
     // Position in the node and the first byte where the paths part
     output logic [    HEAD_W-1:0] node_seq_position,
@@ -69,13 +70,14 @@ module chn_lpm6_merge_node
       node_seq_leaf_ram   <= '0;
     end else begin
       ram_stage_q         <= seq_node_stage;
-      node_seq_header_ram <= node_group ? l6_ram_t'(L6_RAM_G1) : l6_ram_chunk(32'(seq_node_stage));
-      node_seq_cover_ram  <= l6_ram_cover(32'(seq_node_stage));
-      node_seq_leaf_ram   <= node_group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(seq_node_stage));
+      node_seq_header_ram <= m6_ram_header(seq_node_stage);
+      node_seq_cover_ram  <= m6_ram_cover(seq_node_stage);
+      node_seq_leaf_ram   <= m6_ram_leaf(seq_node_stage);
     end
   end
 
   assign rams_ready = ram_stage_q == seq_node_stage;
+  assign node_seq_rams_ready = rams_ready;
 
   // The position is registered while the header words arrive, off the decode path
   always_ff @(posedge clk or negedge rst_n) begin

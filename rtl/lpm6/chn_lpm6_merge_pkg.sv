@@ -234,6 +234,34 @@ package chn_lpm6_merge_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // RAM and pool numbers of a stage. A stage below the first chunk stage
+  // takes the group's RAMs and LF1, so every stage value numbers an entry
+  // inside the 45 RAM and 29 pool arrays.
+  function automatic l6_ram_t m6_ram_header(input logic [L6_STAGE_W-1:0] stage);
+    return (stage < L6_STAGE_W'(L6_FIRST_CHUNK)) ? l6_ram_t'(L6_RAM_G1) : l6_ram_chunk(32'(stage));
+  endfunction
+
+  function automatic l6_ram_t m6_ram_cover(input logic [L6_STAGE_W-1:0] stage);
+    return (stage < L6_STAGE_W'(L6_FIRST_CHUNK)) ? l6_ram_t'(L6_RAM_G1) : l6_ram_cover(32'(stage));
+  endfunction
+
+  function automatic l6_ram_t m6_ram_leaf(input logic [L6_STAGE_W-1:0] stage);
+    return (stage < L6_STAGE_W'(L6_FIRST_CHUNK)) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(stage));
+  endfunction
+
+  function automatic l6_pool_t m6_pool_chunk(input logic [L6_STAGE_W-1:0] stage);
+    return (stage < L6_STAGE_W'(L6_FIRST_CHUNK)) ? l6_pool_t'(L6_POOL_LF1) : l6_pool_chunk(32'(stage));
+  endfunction
+
+  function automatic l6_pool_t m6_pool_leaf(input logic [L6_STAGE_W-1:0] stage);
+    return (stage < L6_STAGE_W'(L6_FIRST_CHUNK)) ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(32'(stage));
+  endfunction
+
+  // A RAM number that another unit hands over, held inside the RAM arrays
+  function automatic l6_ram_t m6_ram_bound(input l6_ram_t ram);
+    return (ram < l6_ram_t'(L6_NUM_RAMS)) ? ram : l6_ram_t'(L6_RAM_DEF);
+  endfunction
+
   // Longest length a stage holds
   function automatic logic [L6_LEN_W-1:0] m6_level_top(input logic [L6_STAGE_W-1:0] stage);
     return (stage <= L6_STAGE_W'(1)) ? L6_LEN_W'(16) : L6_LEN_W'({stage, 3'b000} + 8'd8);

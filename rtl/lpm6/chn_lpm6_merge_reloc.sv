@@ -103,6 +103,7 @@ module chn_lpm6_merge_reloc
   l6_ram_t                       segment_ram_q;
   l6_ram_t                       chunk_ram_q;
   l6_ram_t                       cover_ram_q;
+  l6_ram_t                       ref_ram_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,12 +112,14 @@ module chn_lpm6_merge_reloc
       segment_ram_q  <= '0;
       chunk_ram_q    <= '0;
       cover_ram_q    <= '0;
+      ref_ram_q      <= '0;
     end else if ((state_q == ST_IDLE) && seq_reloc_start) begin
-      segment_pool_q <= seq_reloc_rec.group ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(32'(seq_reloc_rec.stage));
-      chunk_pool_q   <= l6_pool_chunk(32'(seq_reloc_rec.stage));
-      segment_ram_q  <= seq_reloc_rec.group ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(seq_reloc_rec.stage));
-      chunk_ram_q    <= l6_ram_chunk(32'(seq_reloc_rec.stage));
-      cover_ram_q    <= l6_ram_cover(32'(seq_reloc_rec.stage));
+      segment_pool_q <= seq_reloc_rec.group ? l6_pool_t'(L6_POOL_LF1) : m6_pool_leaf(seq_reloc_rec.stage);
+      chunk_pool_q   <= m6_pool_chunk(seq_reloc_rec.stage);
+      segment_ram_q  <= seq_reloc_rec.group ? l6_ram_t'(L6_RAM_LF1) : m6_ram_leaf(seq_reloc_rec.stage);
+      chunk_ram_q    <= m6_ram_header(seq_reloc_rec.stage);
+      cover_ram_q    <= m6_ram_cover(seq_reloc_rec.stage);
+      ref_ram_q      <= m6_ram_bound(seq_reloc_rec.ref_ram);
     end
   end
 
@@ -133,7 +136,7 @@ module chn_lpm6_merge_reloc
   // The referrer of a segment is the group word or the chunk words, that of
   // a chunk its parent's pointer leaf word
   assign ref_words = ((move_q == MOVE_SEGMENT) && !rec_q.group && rec_q.dense) ? POS_COUNT_W'(4) : POS_COUNT_W'(1);
-  assign ref_ram = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? chunk_ram_q : rec_q.ref_ram;
+  assign ref_ram = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? chunk_ram_q : ref_ram_q;
   assign ref_addr = ((move_q == MOVE_SEGMENT) && !rec_q.group) ? (rec_q.chunk_addr | POOL_ADDR_W'(word_q)) :
                     rec_q.ref_addr;
 

@@ -126,6 +126,7 @@ module chn_lpm6_merge_seq
   l6_ram_t                       header_ram;
   l6_ram_t                       cover_ram;
   l6_ram_t                       leaf_ram;
+  logic                          rams_ready;
   logic    [                2:0] header_words;
   logic    [    POS_COUNT_W-1:0] old_words;
   logic    [         HEAD_W-1:0] node_position;
@@ -172,6 +173,7 @@ module chn_lpm6_merge_seq
       .node_seq_header_ram   (header_ram),
       .node_seq_cover_ram    (cover_ram),
       .node_seq_leaf_ram     (leaf_ram),
+      .node_seq_rams_ready   (rams_ready),
       .node_seq_position     (node_position),
       .node_seq_path_differs (path_differs),
       .node_seq_differ_byte  (differ_byte)
@@ -256,6 +258,7 @@ module chn_lpm6_merge_seq
   end
 
   // Leaf on the walk
+  logic        leaf_rsp_valid;
   l6_leaf_t    step_leaf;
   // verilator lint_off UNUSEDSIGNAL
   l6_pointer_t step_pointer;
@@ -263,8 +266,9 @@ module chn_lpm6_merge_seq
 
   assign step_leaf = path_q[0].leaf_word[path_q[0].leaf_lane];
   assign step_pointer = m6_leaf_pointer(step_leaf);
+  assign leaf_rsp_valid = rams_ready && ram_merge_rsp[leaf_ram].valid;
 
-  assign seq_build_load_valid = (state_q == SEQ_SEGMENT) && ram_merge_rsp[leaf_ram].valid;
+  assign seq_build_load_valid = (state_q == SEQ_SEGMENT) && (rsp_count_q != push_count_q) && leaf_rsp_valid;
   assign seq_build_load_addr = BUF_ADDR_W'(rsp_count_q);
   assign seq_build_load_data = ram_merge_rsp[leaf_ram].rdata[M6_LEAF_WORD_W-1:0];
   assign seq_build_start = state_q == SEQ_BUILD;
@@ -306,9 +310,10 @@ module chn_lpm6_merge_seq
   logic read_rsp_header;
   logic read_rsp_cover;
 
-  assign read_rsp_header = ram_merge_rsp[header_ram].valid &&
+  // Responses count only for reads of this node, once its RAM numbers are in
+  assign read_rsp_header = rams_ready && (rsp_count_q != push_count_q) && ram_merge_rsp[header_ram].valid &&
                            (state_q == SEQ_HEADER_WAIT || state_q == SEQ_HEADER_READ);
-  assign read_rsp_cover = !node_group && ram_merge_rsp[cover_ram].valid &&
+  assign read_rsp_cover = !node_group && rams_ready && cover_sent_q && !cover_got_q && ram_merge_rsp[cover_ram].valid &&
                           (state_q == SEQ_HEADER_WAIT || state_q == SEQ_HEADER_READ);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -459,7 +464,7 @@ module chn_lpm6_merge_seq
         end
 
         SEQ_LEAF_WAIT: begin
-          if (ram_merge_rsp[leaf_ram].valid) begin
+          if (leaf_rsp_valid) begin
             path_q[0].leaf_word <= l6_leaf_word_t'(ram_merge_rsp[leaf_ram].rdata[M6_LEAF_WORD_W-1:0]);
             state_q             <= SEQ_STEP;
           end

@@ -122,9 +122,9 @@ module chn_lpm6_merge_store
       chunk_ram_q <= '0;
       cover_ram_q <= '0;
     end else if ((state_q == ST_IDLE) && seq_store_start) begin
-      leaf_ram_q  <= (cmd.kind == M6_STORE_GROUP) ? l6_ram_t'(L6_RAM_LF1) : l6_ram_leaf(32'(cmd.stage));
-      chunk_ram_q <= l6_ram_chunk(32'(cmd.stage));
-      cover_ram_q <= l6_ram_cover(32'(cmd.stage));
+      leaf_ram_q  <= (cmd.kind == M6_STORE_GROUP) ? l6_ram_t'(L6_RAM_LF1) : m6_ram_leaf(cmd.stage);
+      chunk_ram_q <= m6_ram_header(cmd.stage);
+      cover_ram_q <= m6_ram_cover(cmd.stage);
     end
   end
 
@@ -166,10 +166,10 @@ module chn_lpm6_merge_store
   logic segment_push;
 
   assign merge_alloc_req_valid = (state_q == ST_ALLOC_SEGMENT) || (state_q == ST_ALLOC_CHUNK);
-  assign store_alloc_pool = (state_q == ST_ALLOC_CHUNK) || (state_q == ST_WAIT_CHUNK) ? l6_pool_chunk(
-      32'(cmd.stage)
-  ) : (cmd.kind == M6_STORE_GROUP) ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(
-      32'(cmd.stage)
+  assign store_alloc_pool = (state_q == ST_ALLOC_CHUNK) || (state_q == ST_WAIT_CHUNK) ? m6_pool_chunk(
+      cmd.stage
+  ) : (cmd.kind == M6_STORE_GROUP) ? l6_pool_t'(L6_POOL_LF1) : m6_pool_leaf(
+      cmd.stage
   );
   assign store_alloc_class = ((state_q == ST_ALLOC_CHUNK) || (state_q == ST_WAIT_CHUNK)) ?
                              (new_dense ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE)) :
