@@ -7,7 +7,10 @@ module chn_lpm6_merge_chk
   import chn_lpm6_pkg::*;
   import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
-(
+#(
+    parameter int unsigned RAM_INDICES  = 10,
+    parameter int unsigned POOL_INDICES = 3
+) (
     input logic clk,
     input logic rst_n,
 
@@ -45,6 +48,16 @@ module chn_lpm6_merge_chk
     input logic          [L6_NUM_POOLS-1:0] alloc_merge_lent,
     input logic                             alloc_merge_free_ready,
     input l6_free_req_t                     merge_alloc_free,
+
+    // Numbers that index the RAM response, queue count, hold and lent arrays
+    input l6_ram_t  [ RAM_INDICES-1:0] ram_index,
+    input l6_pool_t [POOL_INDICES-1:0] pool_index,
+
+    // Commit command and the child whose cover it writes
+    // verilator lint_off UNUSEDSIGNAL
+    input m6_store_cmd_t commit_cmd,
+    input l6_pointer_t   commit_child,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Walk, build and copy-back state, read only by the cover points
     input logic             [  L6_LEN_W-1:0] offer_len,
@@ -86,6 +99,14 @@ module chn_lpm6_merge_chk
 
   a_commit_is_write :
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> store_push[0].write);
+
+  // A child that changes parent takes its new cover in its own stage's cover RAM
+  a_commit_cover_ram :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_state == SEQ_COMMIT && commit_cmd.commit_cover_valid |->
+                   commit_cmd.commit_cover.ram == l6_ram_cover(
+      32'(commit_child.stage)
+  ) && commit_cmd.commit_cover.addr == commit_child.addr);
 
   // ===========================================================================
   // Frees and retirement
@@ -154,6 +175,18 @@ module chn_lpm6_merge_chk
   a_store_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    store_push_valid[0] |-> ramq_count[store_push[0].ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH));
+
+  // Every RAM and pool number that selects from an array lies inside it, in
+  // every cycle, because the select is built whether or not it is used
+  for (genvar index = 0; index < RAM_INDICES; index++) begin : g_ram_index
+    a_ram_index_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_index[index] < l6_ram_t'(L6_NUM_RAMS));
+  end
+
+  for (genvar index = 0; index < POOL_INDICES; index++) begin : g_pool_index
+    a_pool_index_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_index[index] < l6_pool_t'(L6_NUM_POOLS));
+  end
 
   a_grant_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) fe_merge_grant |-> merge_fe_want);

@@ -1117,6 +1117,16 @@ module tb;
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009, 16'h0100), 64, 0, "/64 delete, node removed");
     merge(1, 1, v6(16'h2001, 16'h0db8, 16'h0009), 48, 0, "/48 delete, node removed");
 
+    // A route taken at once above a node seven stages below its own, whose
+    // commit rewrites the cover of that node
+    merge(0, 1, v6(16'h54fa, 16'hd4b0, 16'h2729, 16'h696d, 16'h5ad9, 16'h5553, 16'h7e00), 103, 12547,
+          "/103 node at stage 12");
+    merge(0, 1, v6(16'h54fa, 16'hd4b0, 16'h2720), 43, 13959, "/43 above the stage-12 node");
+    probe(1, v6(16'h54fa, 16'hd4b0, 16'h2729, 16'h696d, 16'h5aed, 16'h0285, 16'haf0a, 16'h8376),
+          "/43 off the stage-12 node's path");
+    merge(1, 1, v6(16'h54fa, 16'hd4b0, 16'h2720), 43, 0, "/43 delete, its node collapses");
+    merge(1, 1, v6(16'h54fa, 16'hd4b0, 16'h2729, 16'h696d, 16'h5ad9, 16'h5553, 16'h7e00), 103, 0, "/103 delete");
+
     // A branch above a node shallower than the route, and a removal whose
     // parent position takes a level-1 route
     merge(0, 1, v6(16'h2001, 16'h0db8, 16'h0101, 16'h0001), 64, 64, "branch above a shallower node");
