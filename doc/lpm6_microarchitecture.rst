@@ -838,6 +838,19 @@ is aligned to its size, as the buddy allocator returns it, so the engine ORs a
 word offset into a block address instead of adding it. RAM numbers and write
 addresses are registered, off the queue push path.
 
+The units take their RAM and pool numbers from a node's stage through the
+package functions ``m6_ram_header``, ``m6_ram_cover``, ``m6_ram_leaf``,
+``m6_pool_chunk`` and ``m6_pool_leaf``. A stage below 2 gives G1, LF1 or pool
+LF1, so no stage value numbers a response, queue count, hold or lent flag past
+the end of its array. The copy-back holds the referrer's RAM number that it is
+handed inside the 45 RAMs (``m6_ram_bound``), and the engine picks the hold of
+the store's pool by comparing the pool with each of the 29. A registered RAM
+number follows its stage a cycle later. A unit uses a response or a queue count
+only once that number matches the stage of the node or pointer it belongs to,
+and a response only for a read that it issued. The commit therefore waits for
+the child's cover RAM number before it reads the child's cover or forms the
+paired cover write.
+
 A commit is pushed only when every queue is empty, so every write it exposes
 has been performed by an earlier token. A commit that also rewrites the cover
 of a node that changes parent (rows three and four of the first table, and a

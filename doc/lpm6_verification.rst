@@ -37,9 +37,10 @@ The methods below are used together.
      - ``dv/unit/lpm6_update``, ``dv/unit/lpm6_alloc``,
        ``dv/unit/lpm6_lookup``, ``dv/unit/lpm6_merge``, ``dv/unit/lpm6_top``
    * - Bound checkers
-     - Handshakes, ordering, commit barriers and accounting as concurrent
-       assertions, and the cover points of section 3. They are bound in every
-       simulation, unit and top level.
+     - Handshakes, ordering, commit barriers, accounting and the range of
+       every RAM and pool number that selects from an array in the merge
+       engine, as concurrent assertions, and the cover points of section 3.
+       They are bound in every simulation, unit and top level.
      - ``rtl/chk``
    * - Mutants
      - One-line faults in the IPv6 engine's own RTL and in the units it
@@ -759,8 +760,9 @@ table below gives the cover point that records the shape each one needs.
 Finding V6-1 of the design review is a wrong cover value on a node that gets a
 new parent. The merge engine's checker asserts only where that cover goes: a
 commit that changes a node's parent pushes the cover word in the same cycle,
-to a later RAM, while no token is in flight, so one token performs both. It
-cannot read the cover RAMs, so it does not check the value written.
+to a later RAM, while no token is in flight, so one token performs both, and
+the word goes to the cover RAM of the child's stage at the child's address.
+It cannot read the cover RAMs, so it does not check the value written.
 
 The value is checked by the merge engine testbench (``dv/unit/lpm6_merge``).
 After every entry it walks the model RAMs from every group word and compares
