@@ -192,13 +192,13 @@ module chn_lpm6_merge_commit
     seq_store_free = '0;
     seq_store_free[0] = '{
         vrf: entry.vrf,
-        pool: walk.node_group ? l6_pool_t'(L6_POOL_LF1) : l6_pool_leaf(32'(walk.node_stage)),
+        pool: walk.node_group ? l6_pool_t'(L6_POOL_LF1) : m6_pool_leaf(walk.node_stage),
         size_class: segment_class(walk.count),
         addr: walk.base
     };
     seq_store_free[1] = '{
         vrf: entry.vrf,
-        pool: l6_pool_chunk(32'(walk.node_stage)),
+        pool: m6_pool_chunk(walk.node_stage),
         size_class: walk.node_dense ? CLASS_W'(CLASS_DENSE) : CLASS_W'(CLASS_SPARSE),
         addr: walk.node_addr
     };
