@@ -171,7 +171,12 @@ module tb;
     end
   end
 
-  assign fe_merge_grant = merge_fe_want && (token_wait == 0);
+  // Inputs of the engine change at the falling edge or by nonblocking
+  // assignment (token_wait, alloc_busy). A blocking update at the rising edge
+  // would race with the engine's flops, which could then see either value.
+  // The models answer the engine only out of reset, because its outputs are
+  // those of its start state until the first edge under reset.
+  assign fe_merge_grant = rst_n && merge_fe_want && (token_wait == 0);
 
   typedef struct {
     int unsigned            due;
@@ -205,9 +210,9 @@ module tb;
     if (fe_merge_grant) begin
       token_issue.push_back(now + 1);
       token_count++;
-      token_wait = token_gap - 1;
+      token_wait <= token_gap - 1;
     end else if (token_wait != 0) begin
-      token_wait--;
+      token_wait <= token_wait - 1;
     end
     while ((token_issue.size() != 0) && (now > token_issue[0] + L6_CYC_RESOLVE + 2)) begin
       void'(token_issue.pop_front());
@@ -279,16 +284,15 @@ module tb;
   bit                freed_since_lend[L6_NUM_POOLS];
   int unsigned       returns = 0;
 
-  assign alloc_merge_quiet = (now > last_free + L6_RECLAIM_DELAY);
-
   always @(negedge clk) begin
+    alloc_merge_quiet = (now > last_free + L6_RECLAIM_DELAY);
     for (int p = 0; p < L6_NUM_POOLS; p++) begin
-      alloc_merge_credit[p] = merge_alloc_credit_valid[p] && ($urandom_range(15) == 0) &&
+      alloc_merge_credit[p] = rst_n && merge_alloc_credit_valid[p] && ($urandom_range(15) == 0) &&
                               (!credits_to_deletes || !dut.entry_charged_q);
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk iff rst_n) begin
     if (merge_delta_take) begin
       l6_pool_pages_t first;
       first = delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
@@ -338,7 +342,7 @@ module tb;
     if (merge_delta_retire && long_held && (merge_delta_retire_idx == long_idx)) long_held = 0;
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk iff rst_n) begin
     alloc_merge_rsp_valid <= 1'b0;
     alloc_merge_rsp_page  <= 1'b0;
     alloc_merge_rsp_lent  <= 1'b0;
@@ -369,7 +373,7 @@ module tb;
         $error("allocator model: pool %0d exhausted", merge_alloc_req.pool);
         errors++;
       end
-            alloc_lent = squeeze && (merge_alloc_req.mode == ALLOC_RESERVE);
+      alloc_lent = squeeze && (merge_alloc_req.mode == ALLOC_RESERVE);
       if (alloc_lent) begin
         if (alloc_merge_lent[merge_alloc_req.pool]) begin
           $error("reserve page of pool %0d lent while already lent", merge_alloc_req.pool);
@@ -393,15 +397,15 @@ module tb;
         end
         hold_of[dut.entry_idx_q][merge_alloc_req.pool]--;
       end
-      alloc_busy = 1;
-      alloc_due  = now + ALLOC_LATENCY;
+      alloc_busy <= 1'b1;
+      alloc_due = now + ALLOC_LATENCY;
     end
     if (alloc_busy && (now == alloc_due)) begin
-            alloc_merge_rsp_valid <= 1'b1;
+      alloc_merge_rsp_valid <= 1'b1;
       alloc_merge_rsp_addr  <= POOL_ADDR_W'(alloc_addr);
       alloc_merge_rsp_page  <= alloc_page;
       alloc_merge_rsp_lent  <= alloc_lent;
-      alloc_busy = 0;
+      alloc_busy <= 1'b0;
     end
     if (merge_alloc_free_valid) begin
       if (freed[merge_alloc_free.pool].exists(merge_alloc_free.addr)) begin
@@ -797,7 +801,7 @@ module tb;
   int unsigned seen_move_dense = 0;
   int unsigned seen_move_chunk = 0;
 
-  always @(posedge clk) begin
+  always @(posedge clk iff rst_n) begin
     if (dut.u_seq.state_q.name() == "SEQ_DECIDE") begin
       case (dut.u_seq.job_q.name())
         "JOB_ROUTE": begin
@@ -1125,7 +1129,7 @@ module tb;
     delta_merge_idx       = '0;
     delta_merge_route     = '0;
     delta_merge_charged   = 1'b0;
-        alloc_merge_rsp_valid = 1'b0;
+    alloc_merge_rsp_valid = 1'b0;
     alloc_merge_rsp_page  = 1'b0;
     alloc_merge_rsp_lent  = 1'b0;
     alloc_merge_lent      = '0;
@@ -1143,6 +1147,7 @@ module tb;
       mem[L6_RAM_G1][g] = L6_RAM_DATA_W'(group);
     end
     repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
 
@@ -1191,7 +1196,7 @@ module tb;
     squeeze = 1;
     merge(1, 0, v6(16'h3001), 16, 0, "level-1 delete, reserve lent");
     merge(1, 0, v6(16'h2001, 16'h0db8, 16'h0001, 16'h0b00), 64, 0, "delete in a dense node, reserve lent");
-    
+
     squeeze = 0;
 
     // A route above an existing deeper node, and its delete
