@@ -55,6 +55,11 @@ elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches \
 # $(1) file lists, $(2) seed
 sim_unit = $(SIMULATOR) sim $(addprefix -f ,$(1)) --top tb --seed $(2) +seed=$(2)
 
+# The same run with every instance of module $(3) simulated in two states,
+# from a random start state drawn from the seed
+# $(1) file lists, $(2) seed, $(3) module
+sim_unit_random_start = $(call sim_unit,$(1),$(2)) --two-state=random:$(2) --two-state-module $(3)
+
 # $(1) file lists; compiles and elaborates without running
 sim_unit_build = $(SIMULATOR) sim --lint-only $(addprefix -f ,$(1)) --top tb
 
