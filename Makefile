@@ -110,6 +110,13 @@ $(BUILD)/elab/%.ok: FORCE
 UNIT_BENCHES := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_LOGS    := $(UNIT_BENCHES:%=$(BUILD)/test/unit/%.log)
 
+# Benches run a second time with their unit from a random start state, and
+# the module whose instances start at random
+UNIT_START_BENCHES           := lpm6_merge
+UNIT_START_MODULE_lpm6_merge := chn_lpm6_merge
+UNIT_START_LOGS              := $(UNIT_START_BENCHES:%=$(BUILD)/test/unit/%_start.log)
+UNIT_LOGS                    += $(UNIT_START_LOGS)
+
 # tools/cocotb.mk runs the top-level suite into COCOTB_RESULTS
 ifneq ($(wildcard tools/cocotb.mk),)
 include tools/cocotb.mk
@@ -144,6 +151,12 @@ $(BUILD)/test/unit/%.log: FORCE
 	@echo "test: unit $*"
 	@TIMEFORMAT='%U %S %R'; { time $(call sim_unit,dv/unit/$*/tb.f,$(SEED)) > $@ 2>&1; } 2> $(@:.log=.cpu); \
 	  echo $$? > $(@:.log=.rc)
+
+$(UNIT_START_LOGS): $(BUILD)/test/unit/%_start.log: FORCE
+	@mkdir -p $(@D)
+	@echo "test: unit $* from a random start state"
+	@TIMEFORMAT='%U %S %R'; { time $(call sim_unit_random_start,dv/unit/$*/tb.f,$(SEED),$(UNIT_START_MODULE_$*)) \
+	  > $@ 2>&1; } 2> $(@:.log=.cpu); echo $$? > $(@:.log=.rc)
 
 # Processor time of the timed runs under the build folder, per suite
 .PHONY: cpu-report

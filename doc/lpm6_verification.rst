@@ -121,11 +121,13 @@ two cover points are listed as known issues (section 3.5).
 ``make test`` runs every top-level test of ``COCOTB_TESTS_lpm6`` on the
 simulator, three of them again from a random start state and
 ``test_insert_above_deeper`` from each of the five start states of
-``COCOTB_START_STATES``, and all five unit testbenches. ``make coverage``
-builds the top-level model and the update path and allocator testbenches on
-Verilator and makes the coverage runs of section 2.1. ``make capacity-lpm6``
-holds the full-size runs. The table below gives the processor time (user plus
-system, in seconds) of each run. The test column was measured on the
+``COCOTB_START_STATES``, and all five unit testbenches, the merge engine
+testbench a second time with the engine from a random start state in the
+simulator's two-state mode. ``make coverage`` builds the top-level model and
+the update path and allocator testbenches on Verilator and makes the coverage
+runs of section 2.1. ``make capacity-lpm6`` holds the full-size runs. The
+table below gives the processor time (user plus system, in seconds) of each
+run. The test column was measured on the
 simulator by the runs of ``make test`` and the coverage column on Verilator by
 the runs of ``make coverage``, each started through its own target, three at a
 time, on a machine shared with other jobs at a load of about 30 on 8 cores, so
@@ -206,6 +208,12 @@ build of the ``dv/unit/lpm6_update`` model                              61
 build of the ``dv/unit/lpm6_alloc`` model                              174
 total                                                   1335           988
 ==============================================  ============  ============
+
+The run of the merge engine testbench from a random start state
+(``unit.lpm6_merge_start``) is not in the table. Through its own target,
+``make build/test/unit/lpm6_merge_start.log``, run beside the four-state
+run at a load of 10 to 14 on 8 cores, it took 14 CPU-seconds, against 16 for
+the four-state run.
 
 3. Test Plan
 ============
