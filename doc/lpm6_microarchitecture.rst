@@ -1094,7 +1094,7 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 
-The whole bench (422 entries, about 214,000 replayed lookups) takes about 11
+The whole bench (425 entries, about 219,000 replayed lookups) takes about 11
 CPU-seconds.
 
 4.12 Limitations
