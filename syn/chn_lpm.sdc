@@ -14,34 +14,37 @@ set hold_uncertainty   10
 set clock_transition   20
 set clock_insertion    550
 set port_latency_early 205
-set port_latency_late  560
+set port_latency_late  615
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with about the insertion delay
-# that the tree gives it at WC, so the port paths are timed before the tree
-# much as after it. The propagated clock replaces this latency once the tree
-# is in. A lower value here gave a deeper tree in one run, which left the
-# port clock's span below.
+# Ideal latency until the clock tree is built, so that the port paths are
+# not timed against a clock at 0 ps during placement. A lower value gave a
+# tree about 150 ps deeper in one run.
 set_clock_latency $clock_insertion [get_clocks clk]
 
-# Port clock. The flop beyond every port sits on a clock tree like this
-# block's, so the port delays, minimum and maximum, are referenced to a
-# virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners. make pnr measured 352 to 470 ps at WC and 214 to 292 ps
-# at BC on the reduced lpm4. Each end keeps 9 ps or more to spare, because the
-# tree moves between layout runs, and the layout check fails if a routed
-# tree leaves the span. Source latency stays after the tree is built.
+# Port clock budget. The flop beyond every port takes its clock from a tree
+# like this block's, whose middle is at 410 ps at WC and whose skew is at
+# most 80 ps, so it clocks its flops from 370 to 450 ps at WC. The BC tree
+# runs at about 0.6 of the WC one, which puts its earliest flop near 222 ps.
+# Port delays, minimum and maximum, are referenced to a virtual clock whose
+# source latency spans that budget over both corners. Source latency stays
+# after the tree is built.
+#
+# The layout is held to the same budget. Clock tree synthesis aims the tree
+# at the middle of this span, so the late end is set to put that middle at
+# 410 ps, and the tree's skew is limited to 80 ps (CTS_ARGS in the layout
+# config). The early end keeps 17 ps below the BC estimate. The layout check
+# fails if a routed tree leaves the span.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
-# so four checks are pessimistic by the other corner's part of it. At WC,
-# input hold and output setup are pessimistic by up to 147 ps. At BC,
-# output hold and input setup are pessimistic by up to 268 ps. The other
-# four checks are within 90 ps of the measured tree. Registered ports
-# pay for this in hold padding.
+# so against the budget every port check at WC is pessimistic by 165 ps or
+# more, input setup and output hold at BC by 345 ps or more, and output
+# setup and input hold at BC by 17 ps or more. Registered outputs pay for
+# this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]
