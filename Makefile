@@ -268,6 +268,10 @@ PNR_UNRESET_lpm4 := chn_delta_find
 
 PNR_PARAMS_chn_delta_offer := NUM_VRF=2
 
+# The reference cannot box a unit that takes a type parameter from its
+# parent, so the delta buffer's job keeps its entry match and offer inside
+PNR_INSIDE_lpm4_chn_delta_buf := chn_delta_match chn_delta_offer
+
 PNR_TOP_lpm6     := chn_lpm6_top
 PNR_FILES_lpm6   := rtl/lpm6.f
 PNR_PARAMS_lpm6  := $(REDUCED_PARAMS_lpm6)
@@ -294,7 +298,7 @@ PNR_UNRESET_ecmp :=
 # relocation, and the routed netlist. A budget named with the build goes
 # before one named with the unit alone.
 PNR_BUDGET                           := 1200
-PNR_BUDGET_chn_delta_buf             := 2400
+PNR_BUDGET_chn_delta_buf             := 3600
 PNR_BUDGET_chn_delta_offer           := 900
 PNR_BUDGET_chn_delta_find            := 600
 PNR_BUDGET_lpm6_chn_delta_buf        := 3600
@@ -390,7 +394,7 @@ $(PNR_DIR)/equivalence.ok: $(PNR_JOBS:%=$(PNR_DIR)/check/%.ok) $(PNR_DIR)/check/
 $(PNR_DIR)/check/%/in/ref.v: $(PNR_DIR)/synth.ok
 	@mkdir -p $(@D)
 	@$(call synth_reference,$(call equivalence_top_of,$*),$@,$(PNR_FILES),$(call \
-	  equivalence_params,$*),$(MACRO_LIBS),$(filter-out $*,$(PNR_UNITS))) \
+	  equivalence_params,$*),$(MACRO_LIBS),$(filter-out $* $(PNR_INSIDE_$(PNR_BUILD)_$*),$(PNR_UNITS))) \
 	  > $(PNR_DIR)/check/$*/ref.log 2>&1 || { tail -20 $(PNR_DIR)/check/$*/ref.log; echo "pnr: no reference for $*"; exit 1; }
 	@test -f $@.boxes || : > $@.boxes
 
