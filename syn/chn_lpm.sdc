@@ -13,8 +13,8 @@ set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
 set clock_insertion    550
-set port_latency_early 205
-set port_latency_late  615
+set port_latency_early 215
+set port_latency_late  600
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
@@ -25,26 +25,27 @@ set_clock_transition $clock_transition [get_clocks clk]
 set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock budget. The flop beyond every port takes its clock from a tree
-# like this block's, whose middle is at 410 ps at WC and whose skew is at
-# most 80 ps, so it clocks its flops from 370 to 450 ps at WC. The BC tree
-# runs at about 0.6 of the WC one, which puts its earliest flop near 222 ps.
-# Port delays, minimum and maximum, are referenced to a virtual clock whose
-# source latency spans that budget over both corners. Source latency stays
-# after the tree is built.
+# like this block's, which clock tree synthesis builds with at most 80 ps of
+# skew (CTS_ARGS in the layout config). Its depth for the reduced lpm4's
+# 62,625 sinks puts the latest flop at about 550 ps at WC, and the BC tree
+# runs at about 0.55 of the WC one. The budget allows a port flop's clock
+# 50 ps past that depth, to 600 ps at WC, and puts the earliest flop 80 ps
+# before the latest at WC, at about 250 ps at BC. Port delays, minimum and
+# maximum, are referenced to a virtual clock whose source latency spans that
+# budget over both corners, with 35 ps kept below the early end. Source
+# latency stays after the tree is built. The layout check fails if a routed
+# tree leaves the span.
 #
-# The layout is held to the same budget. Clock tree synthesis aims the tree
-# at the middle of this span, so the late end is set to put that middle at
-# 410 ps, and the tree's skew is limited to 80 ps (CTS_ARGS in the layout
-# config). The early end keeps 17 ps below the BC estimate. The layout check
-# fails if a routed tree leaves the span.
+# Clock tree synthesis may delay the tree toward the middle of this span
+# (407.5 ps at WC). That lies below the tree's own depth, so the span does
+# not move the tree.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
-# so against the budget every port check at WC is pessimistic by 165 ps or
-# more, input setup and output hold at BC by 345 ps or more, and output
-# setup and input hold at BC by 17 ps or more. Registered outputs pay for
-# this in hold padding.
+# so output setup and input hold at WC are pessimistic by about 235 ps, and
+# output hold and input setup at BC by about 265 ps. Registered outputs pay
+# for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]
