@@ -26,26 +26,26 @@ set_clock_latency $clock_insertion [get_clocks clk]
 
 # Port clock budget. The flop beyond every port takes its clock from a tree
 # like this block's, which clock tree synthesis builds with at most 80 ps of
-# skew (CTS_ARGS in the layout config). Its depth for the reduced lpm4's
-# 62,625 sinks puts the latest flop at about 550 ps at WC, and the BC tree
-# runs at about 0.55 of the WC one. The budget allows a port flop's clock
-# 50 ps past that depth, to 600 ps at WC, and puts the earliest flop 80 ps
-# before the latest at WC, at about 250 ps at BC. Port delays, minimum and
+# skew (CTS_ARGS in the layout config). The span was set from a tree that
+# clocked the flops from 252 ps at BC to 550 ps at WC, with 50 ps kept above
+# the late end and 35 ps below the early end. Port delays, minimum and
 # maximum, are referenced to a virtual clock whose source latency spans that
-# budget over both corners, with 35 ps kept below the early end. Source
-# latency stays after the tree is built. The layout check fails if a routed
-# tree leaves the span.
+# budget over both corners. Source latency stays after the tree is built.
+# The layout check fails if a routed tree leaves the span.
 #
-# Clock tree synthesis may delay the tree toward the middle of this span
-# (407.5 ps at WC). That lies below the tree's own depth, so the span does
-# not move the tree.
+# The skew limit does not hold the tree's depth. The layout checked against
+# these values built its tree from one buffer family and clocked the flops
+# from 290 ps at BC to 625 ps at WC, 75 ps later than the first tree and
+# past the late end, so the check fails (target.pnr_timing in the known
+# issues). Clock tree synthesis may also delay the tree toward the middle of
+# this span (407.5 ps at WC), which lies below the depth of both trees.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
-# so output setup and input hold at WC are pessimistic by about 235 ps, and
-# output hold and input setup at BC by about 265 ps. Registered outputs pay
-# for this in hold padding.
+# so against the last tree output setup and input hold at WC are pessimistic
+# by 294 ps or more, and output hold and input setup at BC by 241 ps or
+# more. Registered outputs pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]

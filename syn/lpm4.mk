@@ -18,9 +18,9 @@ export VERILOG_FILES     = $(SYNTH_NETLIST_FILES)
 export SDC_FILE          = $(SYN_DIR)chn_lpm.sdc
 export OPENROAD_HIERARCHICAL = 0
 
-# The skew limit holds the tree to the port clock budget of the SDC. Without
-# it, clock tree synthesis and the timing repairs after it spend skew on
-# setup, and the routed tree moved from one run to the next.
+# Without a skew limit, clock tree synthesis and the timing repairs after it
+# spend skew on setup, and the flops' clock spread beyond the port clock span
+# of the SDC. The limit bounds the skew, not the tree's depth.
 export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets -max_skew 80
 
 include $(SYN_DIR)asap7.mk
