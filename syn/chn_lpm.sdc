@@ -13,35 +13,39 @@ set setup_uncertainty  50
 set hold_uncertainty   10
 set clock_transition   20
 set clock_insertion    550
-set port_latency_early 205
-set port_latency_late  560
+set port_latency_early 215
+set port_latency_late  600
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_transition $clock_transition [get_clocks clk]
 
-# Until the clock tree is built, clk arrives with about the insertion delay
-# that the tree gives it at WC, so the port paths are timed before the tree
-# much as after it. The propagated clock replaces this latency once the tree
-# is in. A lower value here gave a deeper tree in one run, which left the
-# port clock's span below.
+# Ideal latency until the clock tree is built, so that the port paths are
+# not timed against a clock at 0 ps during placement. A lower value gave a
+# tree about 150 ps deeper in one run.
 set_clock_latency $clock_insertion [get_clocks clk]
 
-# Port clock. The flop beyond every port sits on a clock tree like this
-# block's, so the port delays, minimum and maximum, are referenced to a
-# virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners. make pnr measured 352 to 470 ps at WC and 214 to 292 ps
-# at BC on the reduced lpm4. Each end keeps 9 ps or more to spare, because the
-# tree moves between layout runs, and the layout check fails if a routed
-# tree leaves the span. Source latency stays after the tree is built.
+# Port clock budget. The flop beyond every port takes its clock from a tree
+# like this block's, which clock tree synthesis builds with at most 80 ps of
+# skew (CTS_ARGS in the layout config). The span was set from a tree that
+# clocked the flops from 252 ps at BC to 550 ps at WC, with 50 ps kept above
+# the late end and 35 ps below the early end. Port delays, minimum and
+# maximum, are referenced to a virtual clock whose source latency spans that
+# budget over both corners. Source latency stays after the tree is built.
+# The layout check fails if a routed tree leaves the span.
+#
+# The skew limit does not hold the tree's depth. The layout checked against
+# these values built its tree from one buffer family and clocked the flops
+# from 290 ps at BC to 625 ps at WC, 75 ps later than the first tree and
+# past the late end, so the check fails (target.pnr_timing in the known
+# issues). Clock tree synthesis may also delay the tree toward the middle of
+# this span (407.5 ps at WC), which lies below the depth of both trees.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
 # port check is optimistic at either corner. One span serves both corners,
-# so four checks are pessimistic by the other corner's part of it. At WC,
-# input hold and output setup are pessimistic by up to 147 ps. At BC,
-# output hold and input setup are pessimistic by up to 268 ps. The other
-# four checks are within 90 ps of the measured tree. Registered ports
-# pay for this in hold padding.
+# so against the last tree output setup and input hold at WC are pessimistic
+# by 294 ps or more, and output hold and input setup at BC by 241 ps or
+# more. Registered outputs pay for this in hold padding.
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source -early $port_latency_early [get_clocks clk_port]
 set_clock_latency -source -late  $port_latency_late  [get_clocks clk_port]
