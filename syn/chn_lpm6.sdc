@@ -28,10 +28,10 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # Port clock. The flop beyond every port sits on a clock tree like this
 # block's, so the port delays, minimum and maximum, are referenced to a
 # virtual clock whose source latency spans that tree's arrival at the flops
-# over both corners. The span is taken over from the reduced lpm4, whose
-# routed tree it holds with room to spare, and the layout check fails if a
-# routed tree of this block leaves it. Source latency stays after the tree
-# is built.
+# over both corners. The span is the one an earlier reduced lpm4 layout was
+# checked against, and no tree of this block has been routed yet. The layout
+# check fails if a routed tree of this block leaves it. Source latency stays
+# after the tree is built.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
