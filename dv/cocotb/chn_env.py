@@ -13,7 +13,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -78,6 +78,11 @@ def build_parameters():
 # Packed per-port signals
 # -----------------------------------------------------------------------------
 
+# The cycle loop deposits the drivers' words itself in the read-write phase,
+# where cocotb would have landed them, because its checked write took about
+# as long as the rest of the drive.
+DEPOSIT = 0
+
 
 class PackedPorts:
     """A packed [ports][width] array, read and written as one vector."""
@@ -90,7 +95,11 @@ class PackedPorts:
         self.shifts = [width * port for port in range(ports)]
         self.shadow = [0] * ports
         self.written = None
+        self.pending = None
         self.unknown = False
+        self.bits = ports * width
+        self.put_int = handle._handle.set_signal_val_int
+        self.put_bits = handle._handle.set_signal_val_binstr
 
     def read(self):
         value, unknown = read_word(self.handle)
@@ -98,14 +107,34 @@ class PackedPorts:
         mask = self.mask
         return [(value >> shift) & mask for shift in self.shifts]
 
-    def drive(self):
+    def pack(self):
         value = 0
         mask = self.mask
         for shift, item in zip(self.shifts, self.shadow):
             value |= (item & mask) << shift
-        if value != self.written:
-            self.handle.value = value
-            self.written = value
+        return value
+
+    def drive(self):
+        """Take the shadow for the next deposit, if it changed."""
+        value = self.pack()
+        self.pending = value if value != self.written else None
+
+    def deposit(self):
+        """Write the pending value at once, in the read-write phase only."""
+        value = self.pending
+        if self.bits <= 32:
+            self.put_int(DEPOSIT, value)
+        else:
+            self.put_bits(DEPOSIT, f"{value:0{self.bits}b}")
+        self.written = value
+        self.pending = None
+
+    def schedule(self):
+        """Write the shadow through cocotb, which lands it in the next read-write phase."""
+        value = self.pack()
+        self.handle.value = value
+        self.written = value
+        self.pending = None
 
 
 # The monitors read the simulator's bit string directly, because building
@@ -192,6 +221,14 @@ class TestFailure(AssertionError):
     pass
 
 
+async def start_clock(clk):
+    # The simulator toggles the clock itself, which saves two Python wakeups a
+    # cycle. It starts once the writes of time 0 have landed, so that its
+    # first edge sees them, as the Python clock's first edge did.
+    await ReadWrite()
+    Clock(clk, CLOCK_NS, unit="ns", impl="gpi").start()
+
+
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
@@ -247,10 +284,10 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         for group in self.drive_groups:
-            group.drive()
+            group.schedule()
         dut.cmd_tvalid.value = 0
         dut.sts_tready.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(start_clock(dut.clk))
 
         self.cmd = AxiStreamSource(AxiStreamBus.from_prefix(dut, "cmd"), dut.clk, dut.rst_n, reset_active_level=False)
         self.sts = AxiStreamSink(AxiStreamBus.from_prefix(dut, "sts"), dut.clk, dut.rst_n, reset_active_level=False)
@@ -507,13 +544,20 @@ class Env:
     # -------------------------------------------------------------------------
 
     async def _run(self):
-        read_only = ReadOnly()
         while True:
             await self.edge
             self.cycle += 1
             self._drive()
-            await read_only
-            self._sample()
+            await self._land_and_sample()
+
+    async def _land_and_sample(self):
+        changed = [group for group in self.drive_groups if group.pending is not None]
+        if changed:
+            await ReadWrite()
+            for group in changed:
+                group.deposit()
+        await ReadOnly()
+        self._sample()
 
     def _sample(self):
         dut = self.dut
