@@ -30,10 +30,12 @@ COVERAGE_RUN_ARGS := +verilator+error+limit+1000000
 COVERAGE_UNIT_ARGS  := --cc --exe --main --timing --assert --coverage-line --coverage-user --top-module tb \
                        -Wno-fatal -Wno-lint -Wno-style
 
-# The unit benches' models are compiled at -O1, because their runs are short.
-# The maintenance engine's bench took 155 s of CPU time to compile at the
-# default -Os and 75 s at -O1, and ran 29 s against 32 s, with the same counts.
-COVERAGE_UNIT_OPT   := OPT_FAST=-O1 OPT_GLOBAL=-O1
+# Every model is compiled at -O1 in place of the default -Os. The maintenance
+# engine's bench took 155 s of CPU time to compile at -Os and 75 s at -O1, and
+# ran 29 s against 32 s, with the same counts. The lpm6 top-level model took
+# 225 s against 160 s, and lpm6 test_fairness and lpm4 test_pool_quota_exact
+# ran as fast on it as on the -Os model, with the same coverage data.
+COVERAGE_OPT        := OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 COVERAGE_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.f rtl/*.f dv/models/*.sv)
 
@@ -84,7 +86,7 @@ $(COVERAGE_DIR)/cocotb/$(1)/model/Vtop: $(COVERAGE_SOURCES) \
 	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not verilate"; exit 1; }
 	$(if $(filter-out $(COVERAGE_FIRST_BUILD),$(1)),@$(call coverage_runtime,$(COVERAGE_DIR)/cocotb/$(COVERAGE_FIRST_BUILD)/model,$$(@D)))
-	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk \
+	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtop.mk $(COVERAGE_OPT) \
 	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) model does not compile"; exit 1; }
 
@@ -117,7 +119,7 @@ $(COVERAGE_DIR)/unit/$(1)/model/Vtb: $(COVERAGE_SOURCES) $(wildcard dv/unit/$(1)
 	  > $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_verilate.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not verilate"; exit 1; }
 	$(if $(filter-out $(COVERAGE_FIRST_UNIT),$(1)),@$(call coverage_runtime,$(COVERAGE_DIR)/unit/$(COVERAGE_FIRST_UNIT)/model,$$(@D)))
-	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk $(COVERAGE_UNIT_OPT) \
+	@TIMEFORMAT='%U %S %R'; { time $$(MAKE) --no-print-directory $$(SUBMAKE_JOBS) -C $$(@D) -f Vtb.mk $(COVERAGE_OPT) \
 	  >> $$(@D)/build.log 2>&1; } 2> $$(@D)/cpu_compile.txt \
 	  || { tail -30 $$(@D)/build.log; echo "coverage: the $(1) bench does not compile"; exit 1; }
 
