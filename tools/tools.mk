@@ -51,9 +51,11 @@ elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches \
 # -----------------------------------------------------------------------------
 
 # The seed also goes to the bench as +seed=N, for benches that draw their
-# numbers from generators of their own.
+# numbers from generators of their own. With UNIT_FIRST_ERROR_ENDS set, the
+# first $error or failed assertion ends the run.
 # $(1) file lists, $(2) seed
-sim_unit = $(SIMULATOR) sim $(addprefix -f ,$(1)) --top tb --seed $(2) +seed=$(2)
+sim_unit = $(SIMULATOR) sim $(addprefix -f ,$(1)) --top tb --seed $(2) +seed=$(2) \
+           $(if $(UNIT_FIRST_ERROR_ENDS),--stop-after-errors 1)
 
 # $(1) file lists; compiles and elaborates without running
 sim_unit_build = $(SIMULATOR) sim --lint-only $(addprefix -f ,$(1)) --top tb
