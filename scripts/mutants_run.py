@@ -115,7 +115,8 @@ def run_unit_bench(tree, bench, timeout):
     if code != 0:
         return "no-build", output
     log = tree / "build/test/unit" / f"{bench}.log"
-    code, _ = make(tree, f"build/test/unit/{bench}.log", timeout=timeout)
+    # Any error kills the mutant, so the bench ends at its first
+    code, _ = make(tree, f"build/test/unit/{bench}.log", "UNIT_FIRST_ERROR_ENDS=1", timeout=timeout)
     if code is None:
         return "timeout", ""
     # A bench that left no log or exit code never ran, which is no kill
