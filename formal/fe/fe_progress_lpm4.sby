@@ -9,7 +9,8 @@ mode bmc
 depth 40
 
 [engines]
-smtbmc bitwuzla
+# abc bmc3 reaches the depth in 2.3 CPU-seconds, bitwuzla took 295
+abc bmc3
 
 [script]
 read_slang -G NUM_PORTS=4 -G RPF=0 --top chn_fe_formal chn_pkg.sv chn_fifo.sv chn_fe_port.sv chn_fe_share.sv chn_fe_arb.sv chn_fe.sv chn_fe_formal.sv

@@ -9,7 +9,8 @@ mode bmc
 depth 40
 
 [engines]
-smtbmc bitwuzla
+# abc bmc3 reaches the depth in 0.8 CPU-seconds, bitwuzla took 84
+abc bmc3
 
 [script]
 read_slang -G NUM_PORTS=2 -G RPF=1 --top chn_fe_formal chn_pkg.sv chn_fifo.sv chn_fe_port.sv chn_fe_share.sv chn_fe_arb.sv chn_fe.sv chn_fe_formal.sv
