@@ -338,6 +338,7 @@ class EcmpEnv(Env):
     # -------------------------------------------------------------------------
 
     async def _run(self):
+        read_only = ReadOnly()
         while True:
             await self.edge
             self.cycle += 1
@@ -348,7 +349,8 @@ class EcmpEnv(Env):
                 self.error(f"watchdog: the test ran past {self.cycle_limit} cycles")
                 raise TestFailure(f"watchdog: the test ran past {self.cycle_limit} cycles")
             self._drive()
-            await self._land_and_sample()
+            await read_only
+            self._sample()
 
     def _sample(self):
         dut = self.dut

@@ -13,6 +13,8 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import _GPISetAction
+from cocotb.handle import _schedule_write as schedule_write
 from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -78,10 +80,10 @@ def build_parameters():
 # Packed per-port signals
 # -----------------------------------------------------------------------------
 
-# The cycle loop deposits the drivers' words itself in the read-write phase,
-# where cocotb would have landed them, because its checked write took about
-# as long as the rest of the drive.
-DEPOSIT = 0
+# The cycle loop queues the drivers' words with cocotb's own write scheduler,
+# which lands them in the read-write phase, because the checks of its value
+# setter took about as long as the rest of the drive.
+DEPOSIT = _GPISetAction.DEPOSIT
 
 
 class PackedPorts:
@@ -95,7 +97,6 @@ class PackedPorts:
         self.shifts = [width * port for port in range(ports)]
         self.shadow = [0] * ports
         self.written = None
-        self.pending = None
         self.unknown = False
         self.bits = ports * width
         self.put_int = handle._handle.set_signal_val_int
@@ -107,34 +108,17 @@ class PackedPorts:
         mask = self.mask
         return [(value >> shift) & mask for shift in self.shifts]
 
-    def pack(self):
+    def drive(self):
         value = 0
         mask = self.mask
         for shift, item in zip(self.shifts, self.shadow):
             value |= (item & mask) << shift
-        return value
-
-    def drive(self):
-        """Take the shadow for the next deposit, if it changed."""
-        value = self.pack()
-        self.pending = value if value != self.written else None
-
-    def deposit(self):
-        """Write the pending value at once, in the read-write phase only."""
-        value = self.pending
-        if self.bits <= 32:
-            self.put_int(DEPOSIT, value)
-        else:
-            self.put_bits(DEPOSIT, f"{value:0{self.bits}b}")
-        self.written = value
-        self.pending = None
-
-    def schedule(self):
-        """Write the shadow through cocotb, which lands it in the next read-write phase."""
-        value = self.pack()
-        self.handle.value = value
-        self.written = value
-        self.pending = None
+        if value != self.written:
+            if self.bits <= 32:
+                schedule_write(self.handle, self.put_int, DEPOSIT, value)
+            else:
+                schedule_write(self.handle, self.put_bits, DEPOSIT, f"{value:0{self.bits}b}")
+            self.written = value
 
 
 # The monitors read the simulator's bit string directly, because building
@@ -284,7 +268,7 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         for group in self.drive_groups:
-            group.schedule()
+            group.drive()
         dut.cmd_tvalid.value = 0
         dut.sts_tready.value = 0
         cocotb.start_soon(start_clock(dut.clk))
@@ -544,20 +528,13 @@ class Env:
     # -------------------------------------------------------------------------
 
     async def _run(self):
+        read_only = ReadOnly()
         while True:
             await self.edge
             self.cycle += 1
             self._drive()
-            await self._land_and_sample()
-
-    async def _land_and_sample(self):
-        changed = [group for group in self.drive_groups if group.pending is not None]
-        if changed:
-            await ReadWrite()
-            for group in changed:
-                group.deposit()
-        await ReadOnly()
-        self._sample()
+            await read_only
+            self._sample()
 
     def _sample(self):
         dut = self.dut
