@@ -82,7 +82,8 @@ def build_parameters():
 
 # The cycle loop queues the drivers' words with cocotb's own write scheduler,
 # which lands them in the read-write phase, because the checks of its value
-# setter took about as long as the rest of the drive.
+# setter took about as long as the rest of the drive. The scheduler and its
+# action are private names of cocotb 2.1, the version that .ci/run installs.
 DEPOSIT = _GPISetAction.DEPOSIT
 
 
