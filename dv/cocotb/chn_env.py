@@ -13,7 +13,9 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import _GPISetAction
+from cocotb.handle import _schedule_write as schedule_write
+from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -78,6 +80,12 @@ def build_parameters():
 # Packed per-port signals
 # -----------------------------------------------------------------------------
 
+# The cycle loop queues the drivers' words with cocotb's own write scheduler,
+# which lands them in the read-write phase, because the checks of its value
+# setter took about as long as the rest of the drive. The scheduler and its
+# action are private names of cocotb 2.1, the version that .ci/run installs.
+DEPOSIT = _GPISetAction.DEPOSIT
+
 
 class PackedPorts:
     """A packed [ports][width] array, read and written as one vector."""
@@ -91,6 +99,9 @@ class PackedPorts:
         self.shadow = [0] * ports
         self.written = None
         self.unknown = False
+        self.bits = ports * width
+        self.put_int = handle._handle.set_signal_val_int
+        self.put_bits = handle._handle.set_signal_val_binstr
 
     def read(self):
         value, unknown = read_word(self.handle)
@@ -104,7 +115,10 @@ class PackedPorts:
         for shift, item in zip(self.shifts, self.shadow):
             value |= (item & mask) << shift
         if value != self.written:
-            self.handle.value = value
+            if self.bits <= 32:
+                schedule_write(self.handle, self.put_int, DEPOSIT, value)
+            else:
+                schedule_write(self.handle, self.put_bits, DEPOSIT, f"{value:0{self.bits}b}")
             self.written = value
 
 
@@ -192,6 +206,14 @@ class TestFailure(AssertionError):
     pass
 
 
+async def start_clock(clk):
+    # The simulator toggles the clock itself, which saves two Python wakeups a
+    # cycle. It starts once the writes of time 0 have landed, so that its
+    # first edge sees them, as the Python clock's first edge did.
+    await ReadWrite()
+    Clock(clk, CLOCK_NS, unit="ns", impl="gpi").start()
+
+
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
@@ -250,7 +272,7 @@ class Env:
             group.drive()
         dut.cmd_tvalid.value = 0
         dut.sts_tready.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        cocotb.start_soon(start_clock(dut.clk))
 
         self.cmd = AxiStreamSource(AxiStreamBus.from_prefix(dut, "cmd"), dut.clk, dut.rst_n, reset_active_level=False)
         self.sts = AxiStreamSink(AxiStreamBus.from_prefix(dut, "sts"), dut.clk, dut.rst_n, reset_active_level=False)
