@@ -908,8 +908,8 @@ number. Offsets of absent VRFs are unmapped.
      - VRF_ROUTES[v]
      - RO
      - 0
-     - [17:0] routes of the VRF in the trie and its default route, counted
-       when their entries retire
+     - [17:0] routes of the VRF as of the entries retired, the default route
+       included
    * - 0x0500 + 8p
      - LOOKUPS[p]
      - counter
@@ -956,6 +956,17 @@ number. Offsets of absent VRFs are unmapped.
      - 0
      - [8:0] highest DELTA_OCC since reset or the last write, which sets it to
        the current occupancy
+
+VRF_ROUTES[v] is the number of routes of VRF v, one for each prefix and
+length, in the committed table as of the entries retired so far, the default
+route included. A route is in that table when the last of its entries to retire
+was an add or modify. The count therefore changes only when an entry retires.
+It rises by one when an add or modify retires on a route that is not in the
+table, and falls by one when a delete retires on a route that is. A command
+that overwrites a pending entry (section 5.6) is counted with that entry, once,
+when the entry retires. Once every entry has retired, VRF_ROUTES[v] equals the
+number of committed routes of the VRF, so deleting every route brings it back
+to 0.
 
 10. Reset and Initialization
 ============================
@@ -1009,4 +1020,5 @@ named in the README.
 
 The RAMs carry no error-correcting code. A credit returned beyond ``CREDITS``,
 a request whose data changes while it waits for ready, or a delete with a wrong
-fallback is a client error, and the results that follow it are not defined.
+fallback is a client error, and the results and route counts that follow it
+are not defined.
