@@ -63,7 +63,7 @@ passes every stage, whether or not its path reaches it. The register file
 (``chn_lpm6_regs``) and the top (``chn_lpm6_top``) complete the lookup side.
 
 The three stages are the IPv4 engine's units, instanced with the IPv6 types,
-the 128-bit address, the 8-bit length and the 144-bit RAM word as parameters.
+the 128-bit address, the 8-bit length and the 151-bit RAM word as parameters.
 The chunk stage builds its stage check and path compare only when
 ``STAGE_W`` and ``PATH_W`` are nonzero, as they are here, and the resolve
 stage is built without RPF (``RPF`` 0), so its table ports are tied off.
@@ -200,7 +200,7 @@ entry committed has passed that RAM.
 -------------
 
 The word of each trie RAM, as the merge engine reads and writes it in the low
-bits of the 144-bit request data, is given below.
+bits of the 151-bit request data, is given below.
 
 .. list-table::
    :header-rows: 1
@@ -213,20 +213,21 @@ bits of the 144-bit request data, is given below.
      - ``chn_pkg::code_word_t`` (group word, dense chunk word) or
        ``chn_pkg::sparse_word_t``
    * - LF1, LF_k
-     - 96
-     - four ``l6_leaf_t``, leaf i in bits [24i+23:24i]
+     - 128
+     - four ``l6_leaf_t``, leaf i in bits [32i+31:32i]
    * - COV_k
-     - 23 + 8k
-     - ``{path[119:120−8k], cover_route}``
+     - 31 + 8k
+     - ``{path[119:120−8k], cover_mark, cover_route}``
    * - DEF
      - 23
      - ``l6_route_t``, request address [3:0] is the VRF
 
 The merge engine writes a cover as ``l6_cover_word_t``. The stage keeps only
 the 8k path bits it compares, and a read returns the full word with the path
-bits below them zero. The cover RAM is addressed by the chunk's first word,
-like C_k. Dense chunks are 4-word aligned, so the word of a dense chunk is
-``{pointer[15:2], key[7:6]}`` without an adder. Sparse and dense indexing,
+bits below them zero. The stage stores the cover mark with the route and
+takes its best match from the route bits alone. The cover RAM is addressed by
+the chunk's first word, like C_k. Dense chunks are 4-word aligned, so the word
+of a dense chunk is ``{pointer[15:2], key[7:6]}`` without an adder. Sparse and dense indexing,
 offsets and the sparse heads are the IPv4 engine's.
 
 2.5 Resolve and results
@@ -667,7 +668,9 @@ IPv4 engine's ``chn_merge_decode``, ``chn_merge_format``, ``chn_merge_build`` an
 ``chn_merge_ramq``.
 The builder is instanced with the IPv6 leaf, configuration and result types and
 ``COMPRESSED`` set, which adds the two set positions, the pointer results and a
-registered join stage.
+registered join stage. It takes the IPv6 leaf rule with its route marks and the
+present test from the IPv6 merge package, where the cover engine takes them
+too.
 
 .. list-table::
    :header-rows: 1
@@ -689,18 +692,21 @@ registered join stage.
    * - ``chn_lpm6_merge_entry``
      - stage, position range, leaf rule and cover rule of the entry
    * - ``chn_merge_build``
-     - position stream, leaf rule, up to two pointer positions set, join rule,
-       leaf packing, pointers in range for the cover rewrite
+     - position stream, leaf rule, present test, up to two pointer positions
+       set, join rule, leaf packing, pointers in range for the cover rewrite
    * - ``chn_lpm6_merge_store``
      - allocation, segment, chunk and cover writes of a new node, commit
        barrier, paired cover write, frees
    * - ``chn_lpm6_merge_cover``
-     - read, rule and write of the covers below the route
+     - read, leaf rule, present test and write of the covers below the route
+   * - ``chn_lpm6_merge_long``
+     - long-route presence bitmap of every VRF
    * - ``chn_lpm6_merge_reloc``
      - copy-back of the blocks placed in a reserve page
    * - ``chn_lpm6_merge_pkg``
      - build configuration and result, path records, sequencer states and the
-       walk record, store command, helpers
+       walk record, store command, leaf rule with route marks, present test,
+       helpers
 
 4.2 Table Format
 ----------------
@@ -720,13 +726,13 @@ cover word sits in COV\ :sub:`k` at the address of the chunk's first word.
        LF1
    * - Leaf word
      - LF1 or LF\ :sub:`k`
-     - four ``l6_leaf_t``, leaf i in bits [24i+23:24i]
+     - four ``l6_leaf_t``, leaf i in bits [32i+31:32i]
    * - Route leaf
      - in a leaf word
-     - kind ROUTE, data {len[7:0], nh[13:0]}
+     - kind ROUTE, data {mark[7:0], len[7:0], nh[13:0]}
    * - Pointer leaf
      - in a leaf word
-     - kind SPARSE_PTR or DENSE_PTR, data ``l6_pointer_t`` {stage, 2'b0, addr}
+     - kind SPARSE_PTR or DENSE_PTR, data ``l6_pointer_t`` {stage, 10'b0, addr}
    * - Sparse chunk
      - C\ :sub:`k`, one word
      - ``sparse_word_t``: up to 8 heads over byte k, count, base in LF\ :sub:`k`
@@ -736,7 +742,7 @@ cover word sits in COV\ :sub:`k` at the address of the chunk's first word.
    * - Cover word
      - COV\ :sub:`k`, chunk address
      - ``l6_cover_word_t``: path ``addr[127:128-8k]`` left-aligned with the
-       bits below zero, cover route
+       bits below zero, cover mark, cover route
    * - Default route
      - DEF, VRF
      - ``l6_route_t``
@@ -745,6 +751,51 @@ LF1 word 0 is the shared EMPTY segment of every empty group and is never
 allocated or freed. Every pointer is an interval of its own, and equal
 neighbouring route leaves join only inside one block of their route. A chunk
 with at most 8 intervals is sparse, any other is dense.
+
+Every route leaf and every cover carries a route mark of 8 bits, which decides
+route counts (section 4.8) and which lookups ignore. A route leaf keeps its
+length and next hop in the low bits, where the level-1 and chunk stages decode
+them. The fields of the mark are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - enclosing
+     - 7
+     - one bit for each tracked length of the stage, set while a shorter
+       route of that length that contains the leaf's route is in the trie
+   * - provisional
+     - 1
+     - the leaf was written as the fallback of a delete while the fallback
+       route itself was not merged. It answers lookups like any route leaf
+       but does not make its route present.
+
+The stage of a leaf is the stage of the node that holds it, and the stage of a
+cover is that of the parent node, which is the stage of the cover's route.
+Bit j of the enclosing set stands for a length of that stage as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Tracked lengths
+     - Bit j
+   * - 1
+     - 10 to 15
+     - length 10 + j, bit 6 unused
+   * - k = 2 to 15
+     - 8k + 1 to 8k + 7
+     - length 8k + 1 + j
+
+A route of the longest length of a stage (16 at level 1, 8k + 8 at stage k)
+contains no other route of its stage, so that length is not tracked. Routes of
+length 1 to 9 are counted through the long-route presence bitmap (section 4.8)
+and are not tracked either. In the rules of section 4.4, bit(l) is the
+enclosing bit of a tracked length l and 0 for any other length, and below(l) is
+the set of tracked lengths shorter than l.
 
 4.3 Walk and Cases
 ------------------
@@ -787,8 +838,8 @@ an empty or route leaf at its position, because every pointer is its own
 interval, so it takes the second row and the parent gets a second pointer.
 
 A delete ends the walk without a write when it reaches no node at stage s. At
-the route node it applies the IPv4 delete rule, and then the node is handled as
-listed below.
+the route node it applies the delete rule of section 4.4, and then the node is
+handled as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -810,22 +861,65 @@ listed below.
 The collapse check reads the child's cover word before it decides. An add never
 collapses a node.
 
+A leaf or cover that moves keeps its mark. This holds for a parent leaf that
+becomes a new node's cover, a cover that returns to its parent position when
+its node is removed, a collapsed node's cover handed to its child, and the
+cover set when a route node or a branch node is inserted above a node.
+
 4.4 Build
 ---------
 
 A node is loaded by reading its header words and streaming its leaf segment
 into the old leaf buffer. Positions then stream through the builder at one per
 cycle (64 for a group, 256 for a chunk), four cycles deep. The builder applies
-the add or delete rule inside the position range, overrides up to two positions
+the leaf rule below inside the position range, overrides up to two positions
 with given leaves (the pointers of a rebuilt parent or a branch node), applies
 the join rule one cycle later, and packs the new leaves four to a word into the
 new leaf buffer.
 It reports whether the node changed, holds a route leaf, its pointer count (0,
-1 or more) with the last pointer, and whether a leaf of the route's length was
-in range. Each old pointer in range is pushed to the cover queue, two banks of
-128 entries filled and drained in turn, so a whole chunk's pointers fit while
-each array stays under the synthesis memory limit.
+1 or more) with the last pointer, and whether the route is present in range
+(section 4.8). Each old pointer in range is pushed to the cover queue, two
+banks of 128 entries filled and drained in turn, so a whole chunk's pointers
+fit while each array stays under the synthesis memory limit.
 A new node is built from an empty node of one EMPTY interval.
+
+The leaf rule for an add or modify of route P (length L) is listed below. O is
+the old leaf at a position in range, with length l, enclosing set E and
+provisional flag V.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old leaf O
+     - New leaf
+   * - EMPTY
+     - P, with an empty enclosing set, not provisional
+   * - route, l ≤ L
+     - P, not provisional, with enclosing set E plus bit(l) when l < L and O
+       is not provisional
+   * - route, l > L
+     - O, with bit(L) added to E
+
+A delete of route P (length L) writes its fallback F (length f) only when F
+lives in stage s, and otherwise empties the positions of P. Its rule is listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old leaf O
+     - New leaf
+   * - route, l = L, F in stage s
+     - F, with enclosing set E ∩ below(f), provisional when f is tracked and
+       E lacks bit(f)
+   * - route, l = L, no F in stage s
+     - EMPTY
+   * - route, l > L
+     - O, with bit(L) removed from E
+
+Every other leaf, pointers included, is kept as it is. The cover engine applies
+the same rule to the cover of each child in range (section 4.6), where the
+cover stands for the pointer position's leaf and an invalid cover for EMPTY.
 
 4.5 Store and Commit
 --------------------
@@ -882,9 +976,8 @@ value at the take, and it only delays an entry that follows another at once.
 
 After the commit of a route node, each pointer of the old node in range is
 taken from the cover queue. Its cover word is read from COV\ :sub:`t` of the
-pointer's stage, the rule is applied (an add replaces an invalid cover or one
-no longer than the route, a delete replaces a cover of the route's length with
-the fallback if the fallback lives at stage s, else clears it), and the word is
+pointer's stage, the leaf rule of section 4.4 is applied to the cover, the
+cover is checked for the route's presence (section 4.8), and the word is
 written back when it changed. One cover is in flight at a time, which costs
 about two tokens per cover.
 
@@ -909,7 +1002,7 @@ retirement cycle the engine asserts ``merge_regs_route_valid`` for an add whose
 route was absent and for a delete whose route was present, with
 ``merge_regs_route_add`` set for the add, so a modify of a present route
 changes no count. The merge decides whether the route is present as listed
-below. A long entry is present when any of its steps finds it.
+below.
 
 .. list-table::
    :header-rows: 1
@@ -918,37 +1011,46 @@ below. A long entry is present when any of its steps finds it.
      - Present when
    * - default route
      - the VRF's DEF word read before the write is valid
-   * - route of length 1 to 128
-     - the route node holds a leaf of the route's length in the entry's range,
-       or a node directly below the route has a cover of that length, seen in
-       the cover rewrite or the collapse check
+   * - route of length 1 to 9
+     - its bit in the long-route presence bitmap, read when the entry is taken,
+       is set
+   * - route of length L = 10 to 128
+     - a leaf of the route node in the entry's range, or the cover of a child
+       in that range, holds a route of length L and is not provisional, or
+       has bit(L) in its enclosing set. Covers are seen in the cover rewrite
+       or the collapse check.
 
-Leaves and covers of a route's length are written by the route's own entries
-and by the fallback of a delete inside the route. A node removal or collapse
-only moves them between a node and the covers below it. A fallback of length
-0 writes neither, and only a default route entry writes DEF. An entry merged
-whole finds only what was in the trie at its take. A long add, however, is
-suspended between its steps, and a delete merged in one of its rounds can fall
-back to it. Such a delete writes no fallback in a group that the add's steps
-have not reached. The positions that held the deleted route are left empty
-there, and covers of its length below them are cleared. The add's step writes
-the route there later, and until then the add's delta entry, which is still
-visible, gives the lookups its route. A leaf or cover that a step of a long add
-finds was therefore in the trie before the add was taken.
+The long-route presence bitmap holds one bit for each of the 1,022 prefixes of
+length 1 to 9 in every VRF, at index 2\ :sup:`len` − 2 plus the prefix's top
+len bits. It takes ``NUM_VRF`` × 1,022 flops (16,352 in the full build, 2,044
+in the reduced one), cleared by reset, and its read is registered. The bit is
+set when an add or modify of the prefix retires and cleared when a delete
+retires. A long entry's count therefore depends on no leaf. Level-1 marks track
+only lengths 10 to 15, so a long entry changes no mark of a longer leaf, and a
+group in which it changes no leaf is not written.
 
-The count is wrong in the two cases below, because neither the trie nor the
-entry tells them apart from a present route.
+For the routes of length 10 to 128 the marks keep one invariant. While a
+tracked route F is in the trie, every leaf and cover in F's range that holds a
+longer route of F's stage has bit(f) set. F's add sets it on the longer leaves
+it finds, and a later add of a longer route inside F copies it from the leaf it
+replaces. A route whose positions are all held by longer routes of its stage
+therefore remains present through their enclosing sets.
 
-* The delta buffer offers the entries of a VRF in the order of their indices,
-  not of their commits, so a delete whose fallback is a pending add can be
-  merged before that add. Its fallback leaves then make the add look present.
-  When a delete of the route overwrites the pending add, the later delete
-  looks present instead. This also happens when the buffer rewrites the
-  fallback of a delete already in merge, because the engine keeps the
-  fallback that the delete had at its take.
-* A route whose positions in its node are all held by longer routes of its
-  own stage has no leaf and no cover. Its delete is not counted, and an add
-  of it counts it again.
+The delta buffer offers a VRF's entries in index order, so a delete can be
+merged before the add of its fallback F, whether the CPU named F or the buffer
+rewrote the fallback to F when F committed (Chinle-LPM IPv6 Engine Interface
+Specification, section 5.6). When F is a tracked route, the deleted route's
+leaves then lack bit(f), so the F leaves that the delete writes are
+provisional. F's add finds F absent, counts it, and rewrites those leaves as
+its own. If a delete of F overwrites F's pending add first, that delete
+replaces the provisional leaves with its own fallback and finds F absent, so
+neither entry is counted. A provisional leaf holds a committed route, so
+lookups read it as any other route leaf.
+
+A delete of a level-1 route that is merged in a round of a suspended long add,
+with that add as its fallback, writes the add's route into its positions
+whether or not the add's steps have reached the group, because the add is
+committed.
 
 4.9 Holds and the Merge Reserve
 -------------------------------
