@@ -238,3 +238,59 @@ numbers refer to the interface specification.
 LS-6, LS-8 and LS-14 applied in the same words to the IPv4 engine's interface
 specification, which was fixed in the same way (Chinle-LPM Design Review
 Record, section 1.2).
+
+3. Exact Route Counts
+=====================
+
+VRF_ROUTES was wrong in the two cases below. RC-1 was shown by
+``test_fallback_count`` and RC-2 in the merge engine unit testbench. Their fix
+adds a route mark to every route leaf and cover and a presence bitmap for the
+routes of length 1 to 9, which changes the trie's table format (Chinle-LPM IPv6
+Engine Microarchitecture, sections 4.2, 4.4 and 4.8). Lookups are unchanged.
+The table below lists each case with its severity, the fix and the tests that
+cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RC-1
+     - 74d4::/14 was added and merged. Then a /128 elsewhere was added, the
+       /14 deleted with no fallback and 74d0::/12 added, back to back, so the
+       delta buffer rewrote the delete's fallback to the /12. The delete was
+       merged before the /12's add and wrote /12 leaves into the /14's
+       positions, so the add found the /12 present and was not counted.
+       VRF_ROUTES read 1 instead of 2, and 262,143 once the /12 and the /128
+       were deleted. By reading, a delete of the /12 that overwrote its
+       pending add would have counted down a route that was never counted.
+     - medium
+     - A delete whose fallback is not yet merged writes the fallback's leaves
+       and covers provisional, and a provisional leaf does not make its route
+       present. The count of a route of length 1 to 9 comes from a presence
+       bitmap per VRF, set and cleared as its entries retire.
+     - ``test_fallback_count``, ``test_pending_fallback_count``,
+       ``test_route_count_random``, and the merge engine unit testbench's
+       count cases that offer a delete before the add of its fallback, with
+       and without a delete of that route overwriting the add
+   * - RC-2
+     - 76fd:7000::/20 was added, then both of its /21s (76fd:7000::/21 and
+       76fd:7800::/21), which took every position of the /20 in its node. The
+       /20 was left with no leaf and no cover, so its delete was not counted.
+       In the same way, 4600::/14 added again with a new next hop under
+       4600::/16 to 4603::/16 was counted a second time.
+     - medium
+     - Every route leaf and cover carries the set of shorter routes of its
+       stage that contain it and are in the trie, and a route is present when
+       a leaf or cover in its range holds it, not provisional, or names it in
+       that set. Level
+       1 tracks lengths 10 to 15, and shorter routes are counted through the
+       presence bitmap.
+     - ``test_hidden_route_count``, ``test_route_count_random``, and the merge
+       engine unit testbench's count cases of a route under longer routes of
+       its stage (a /20 under both /21s, a /14 under four /16s, a /5 under
+       both /6s and a /127 under both /128s), each modified and deleted
