@@ -29,6 +29,8 @@ module chn_chunk_stage
     parameter int unsigned PATH_W      = 0,
     parameter type         level_t     = chn_pkg::level_t,
     parameter type         route_t     = chn_pkg::route_t,
+    // Cover kept per chunk, the best route in its low bits
+    parameter type         cover_t     = route_t,
     parameter type         leaf_t      = chn_pkg::leaf_t,
     parameter type         ram_req_t   = chn_pkg::ram_req_t,
     parameter type         ram_rsp_t   = chn_pkg::ram_rsp_t
@@ -55,15 +57,16 @@ module chn_chunk_stage
   localparam int unsigned LEAF_WORD_W = $bits(leaf_word_t);
   localparam int unsigned LEAF_DATA_W = $bits(leaf_t) - $bits(leaf_type_e);
   localparam int unsigned ROUTE_W = $bits(route_t);
+  localparam int unsigned COVER_DATA_W = $bits(cover_t);
   localparam int unsigned INDEX_W = POOL_ADDR_W + 2;
   localparam int unsigned COUNT_W = 5;
 
   // Byte LEVEL of the address is the key. With path compression (PATH_W
   // nonzero) the cover RAM also keeps the bytes above the key, which the
-  // merge engine writes left-aligned in a PATH_W-bit field above the route.
+  // merge engine writes left-aligned in a PATH_W-bit field above the cover.
   localparam int unsigned KEY_LSB = ADDR_W - 8 * (LEVEL + 1);
   localparam int unsigned PATH_BITS = (PATH_W != 0) ? 8 * LEVEL : 0;
-  localparam int unsigned COVER_W = ROUTE_W + PATH_BITS;
+  localparam int unsigned COVER_W = COVER_DATA_W + PATH_BITS;
   localparam bit LAST = (LEVEL == LAST_LEVEL);
 
   // ===========================================================================
@@ -302,13 +305,15 @@ module chn_chunk_stage
     logic [   PATH_W-1:0] cover_read_path;
 
     // The cover RAM keeps only the path bits this stage compares
-    assign cover_req_wdata = {merge_cover_req.wdata[ROUTE_W+PATH_W-1-:PATH_BITS], merge_cover_req.wdata[ROUTE_W-1:0]};
+    assign cover_req_wdata = {
+      merge_cover_req.wdata[COVER_DATA_W+PATH_W-1-:PATH_BITS], merge_cover_req.wdata[COVER_DATA_W-1:0]
+    };
 
     // A cover read returns the full cover word with the uncompared path bits zero
-    assign cover_read_path = PATH_W'(cover_rdata_t2[COVER_W-1:ROUTE_W]) << PATH_PAD;
-    assign cover_merge_rsp.rdata = RAM_DATA_W'({cover_read_path, cover_rdata_t2[ROUTE_W-1:0]});
+    assign cover_read_path = PATH_W'(cover_rdata_t2[COVER_W-1:COVER_DATA_W]) << PATH_PAD;
+    assign cover_merge_rsp.rdata = RAM_DATA_W'({cover_read_path, cover_rdata_t2[COVER_DATA_W-1:0]});
 
-    assign path_t2 = cover_rdata_t2[COVER_W-1:ROUTE_W];
+    assign path_t2 = cover_rdata_t2[COVER_W-1:COVER_DATA_W];
     assign path_match_t2 = (path_t2 == level_t2.slot.addr[ADDR_W-1-:PATH_BITS]);
 
     always_ff @(posedge clk) begin
@@ -326,7 +331,7 @@ module chn_chunk_stage
       end
     end
   end else begin : g_no_path
-    assign cover_req_wdata       = merge_cover_req.wdata[ROUTE_W-1:0];
+    assign cover_req_wdata       = merge_cover_req.wdata[COVER_DATA_W-1:0];
     assign cover_merge_rsp.rdata = RAM_DATA_W'(cover_rdata_t2);
     assign path_match_t4         = 1'b1;
     assign path_match_t6         = 1'b1;

@@ -499,6 +499,7 @@ module chn_lpm6_merge
       .PUSH_T     (l6_leaf_t),
       .ROUTE_LEN_W(L6_LEN_W),
       .WORD_W     (M6_LEAF_WORD_W),
+      .RULE_T     (m6_rule),
       .COMPRESSED (1'b1)
   ) u_build (
       .clk                   (clk),

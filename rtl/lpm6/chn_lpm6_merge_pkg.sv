@@ -189,6 +189,12 @@ package chn_lpm6_merge_pkg;
       .ROUTE_LEN_W(L6_LEN_W)
   ) m6_codec;
 
+  typedef leaf_rule#(
+      .LEAF_T     (l6_leaf_t),
+      .CFG_T      (m6_build_cfg_t),
+      .ROUTE_LEN_W(L6_LEN_W)
+  ) m6_rule;
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic l6_pointer_t m6_leaf_pointer(input l6_leaf_t leaf);
     return l6_pointer_t'(leaf.data);

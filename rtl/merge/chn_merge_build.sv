@@ -12,6 +12,8 @@ module chn_merge_build
     parameter type         PUSH_T      = logic          [POOL_ADDR_W-1:0],
     parameter int unsigned ROUTE_LEN_W = LEN_W,
     parameter int unsigned WORD_W      = LEAF_WORD_W,
+    // Leaf rule and present test, a leaf_rule of the engine's own types
+    parameter type         RULE_T      = leaf_rule#(),
     // Path-compressed trie: two set positions, pointer results and a
     // registered join stage
     parameter bit          COMPRESSED  = 1'b0
@@ -146,51 +148,27 @@ module chn_merge_build
   // Rule, stage c
   // ===========================================================================
 
-  word_t                   old_word_c;
-  LEAF_T                   old_leaf_c;
-  LEAF_T                   rule_leaf_c;
-  LEAF_T                   new_leaf_c;
-  logic                    in_range_c;
-  logic                    rule_c;
-  logic                    old_pointer_c;
-  logic                    old_len_match_c;
-  logic  [ROUTE_LEN_W-1:0] old_len_c;
-  logic                    last_c;
-  logic                    block_start_c;
-  logic  [           15:0] block_mask_c;
+  word_t        old_word_c;
+  LEAF_T        old_leaf_c;
+  LEAF_T        rule_leaf_c;
+  LEAF_T        new_leaf_c;
+  logic         in_range_c;
+  logic         rule_c;
+  logic         old_pointer_c;
+  logic         last_c;
+  logic         block_start_c;
+  logic  [15:0] block_mask_c;
 
   assign old_word_c = word_t'(old_rdata);
   assign old_leaf_c = seq_build_cfg.empty_node ? '0 : old_word_c[stream_lane_c];
   assign in_range_c = (stream_position_c >= seq_build_cfg.range_low) && (stream_position_c <= seq_build_cfg.range_high);
   assign rule_c = (seq_build_cfg.op == BUILD_ADD) || (seq_build_cfg.op == BUILD_DELETE);
   assign old_pointer_c = old_leaf_c.kind[1];
-  assign old_len_c = old_leaf_c.data[NH_W+:ROUTE_LEN_W];
-  assign old_len_match_c = (old_leaf_c.kind == LEAF_ROUTE) && (old_len_c == seq_build_cfg.route_len);
   assign last_c = stream_position_c == seq_build_cfg.last_position;
-
-  always_comb begin
-    rule_leaf_c = old_leaf_c;
-    if (in_range_c) begin
-      case (seq_build_cfg.op)
-        BUILD_ADD: begin
-          if ((old_leaf_c.kind == LEAF_EMPTY) ||
-              ((old_leaf_c.kind == LEAF_ROUTE) && (old_len_c <= seq_build_cfg.route_len))) begin
-            rule_leaf_c = seq_build_cfg.new_leaf;
-          end
-        end
-        BUILD_DELETE: begin
-          if (old_len_match_c) begin
-            rule_leaf_c = seq_build_cfg.new_leaf;
-          end
-        end
-        BUILD_SET: rule_leaf_c = seq_build_cfg.new_leaf;
-        default:   rule_leaf_c = old_leaf_c;
-      endcase
-    end
-  end
+  assign rule_leaf_c = in_range_c ? RULE_T::apply(seq_build_cfg, old_leaf_c) : old_leaf_c;
 
   // Equal neighbours join only inside one block of their own route
-  assign block_mask_c  = (16'd1 << (seq_build_cfg.level_top - new_leaf_c.data[NH_W+:ROUTE_LEN_W])) - 16'd1;
+  assign block_mask_c = (16'd1 << (seq_build_cfg.level_top - new_leaf_c.data[NH_W+:ROUTE_LEN_W])) - 16'd1;
   assign block_start_c = (new_leaf_c.kind == LEAF_ROUTE) && ((16'(stream_position_c) & block_mask_c) == '0);
 
   // ===========================================================================
@@ -238,7 +216,7 @@ module chn_merge_build
       new_leaf_j        <= new_leaf_c;
       in_range_j        <= rule_c && in_range_c;
       changed_j         <= new_leaf_c != old_leaf_c;
-      present_j         <= rule_c && in_range_c && old_len_match_c;
+      present_j         <= in_range_c && RULE_T::present(seq_build_cfg, old_leaf_c);
       last_j            <= last_c;
       block_start_j     <= block_start_c;
     end

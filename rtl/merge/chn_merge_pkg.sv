@@ -109,6 +109,45 @@ package chn_merge_pkg;
   endclass
   // verilator lint_on DECLFILENAME
 
+  // Leaf rule of an add or delete at a position in range, and whether the old
+  // leaf there shows the entry's route. An engine whose leaves carry more than
+  // {len, nh} hands the builder a class of its own with the same functions.
+  // verilator lint_off DECLFILENAME
+  virtual class leaf_rule #(
+      parameter type         LEAF_T      = leaf_t,
+      parameter type         CFG_T       = build_cfg_t,
+      parameter int unsigned ROUTE_LEN_W = LEN_W
+  );
+    static function automatic LEAF_T apply(input CFG_T cfg, input LEAF_T old_leaf);
+      LEAF_T new_leaf;
+      new_leaf = old_leaf;
+      case (cfg.op)
+        BUILD_ADD: begin
+          if ((old_leaf.kind == LEAF_EMPTY) ||
+              ((old_leaf.kind == LEAF_ROUTE) && (old_leaf.data[NH_W+:ROUTE_LEN_W] <= cfg.route_len))) begin
+            new_leaf = cfg.new_leaf;
+          end
+        end
+        BUILD_DELETE: begin
+          if (present(cfg, old_leaf)) begin
+            new_leaf = cfg.new_leaf;
+          end
+        end
+        BUILD_SET: new_leaf = cfg.new_leaf;
+        default:   new_leaf = old_leaf;
+      endcase
+      return new_leaf;
+    endfunction
+
+    // verilator lint_off UNUSEDSIGNAL
+    static function automatic logic present(input CFG_T cfg, input LEAF_T old_leaf);
+      return ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE)) && (old_leaf.kind == LEAF_ROUTE) &&
+             (old_leaf.data[NH_W+:ROUTE_LEN_W] == cfg.route_len);
+    endfunction
+    // verilator lint_on UNUSEDSIGNAL
+  endclass
+  // verilator lint_on DECLFILENAME
+
   function automatic leaf_t route_leaf(input route_t route);
     return route_codec#()::to_leaf(route);
   endfunction
