@@ -36,9 +36,9 @@ def departures(generator, vrf, length, prefix, shallow, per_bit=1):
     return addresses
 
 
-async def idle_pools(env, what):
+async def idle_pools(env, what, check_counts=True):
     """No route left in any VRF: every pool reads its reset figures."""
-    state = await at_rest(env)
+    state = await at_rest(env, check_counts)
     idle = PoolState.empty(env.num_vrf, env.pool_shift, *env.regs.fractions())
     for problem in state.differences(idle):
         env.error(f"{what}: {problem}")

@@ -5,6 +5,7 @@
 import cocotb
 
 import chn_lpm6_cases as cases
+import chn_lpm6_count_cases as count_cases
 import chn_lpm6_merge_cases as merge_cases
 
 
@@ -231,3 +232,18 @@ async def test_long_route_count(dut):
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def test_fallback_count(dut):
     await merge_cases.fallback_count(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_hidden_route_count(dut):
+    await count_cases.hidden_route_count(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_pending_fallback_count(dut):
+    await count_cases.pending_fallback_count(dut)
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_route_count_random(dut):
+    await count_cases.route_count_random(dut)
