@@ -140,7 +140,10 @@ files, two runs at a time, on RTL where each of them fails except
 ``test_insert_above_deeper`` from the usual start state and from start state
 11. A failing run stops at its 40th error or at its first failed check, so
 these times are below those of passing runs, and they are left out of the
-total.
+total. The three route count tests that follow ``test_fallback_count`` were
+measured one at a time on a quiet machine, through their own result files.
+They fail on VRF_ROUTES but run to their end, so their times are those of
+full runs, and they are left out of the total as well.
 
 ==============================================  ============  ============
 Run                                                     Test      Coverage
@@ -190,6 +193,9 @@ Run                                                     Test      Coverage
 ``test_path_delete_pages``                                39
 ``test_long_route_count``                                 18
 ``test_fallback_count``                                   12
+``test_hidden_route_count``                               32
+``test_pending_fallback_count``                           46
+``test_route_count_random``                               46
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
 ``test_insert_above_random``, random start                 5
@@ -847,6 +853,39 @@ coverage runs of section 2.1 reach without these tests.
        at the end.
      - ``test_fallback_count``
      - ``chn_delta_chk.c6_fallback_rewrite_pending``
+   * - M-7
+     - A route whose every position is held by longer routes of its own
+       stage is added before or after them, given a new next hop by an add
+       or a modify, and deleted, and the longer routes are deleted after it.
+       The shapes are a /14 under four /16s, a /5 under both /6s, a /20, a
+       /44 and a /100 under both halves, a /50 under four /52s and a /127
+       under both /128s. VRF_ROUTES is read after each step, and every pool
+       is checked against its reset value at the end.
+     - ``test_hidden_route_count``
+     - none
+   * - M-8
+     - A delete is left pending behind a far /128 while the route above it
+       commits, for seven pairs of lengths within one stage and across
+       stages, one of them at fixed addresses. In further rounds the CPU
+       names a pending add as the delete's fallback, with and without a
+       delete of that add right behind it, and with and without a delta
+       entry freed in between. Every round starts from reset, reads
+       VRF_ROUTES after each burst and checks every pool against its reset
+       value at its end.
+     - ``test_pending_fallback_count``
+     - ``chn_delta_chk.c6_fallback_rewrite_pending``
+   * - M-9
+     - Two fixed seeds each send 70 random adds, modifies and deletes in
+       bursts of 2 to 8, on the prefixes of four small regions and their
+       siblings, from lengths 7 to 12 in the level-1 stage to stage tops and
+       interiors down to /128. Each delete carries the fallback of the
+       interface specification (section 5.2) from the model's table when it
+       is sent. VRF_ROUTES is read each time DELTA_OCC has been waited down
+       to 0, after about 70 % of the bursts, and after every eighth delete
+       of the final removal. Every pool is then checked against its reset
+       value.
+     - ``test_route_count_random``
+     - none
 
 4. Cover of a Node With a New Parent
 ====================================
