@@ -140,8 +140,9 @@ files, two runs at a time, on RTL where each of them fails except
 ``test_insert_above_deeper`` from the usual start state and from start state
 11. A failing run stops at its 40th error or at its first failed check, so
 these times are below those of passing runs, and they are left out of the
-total. The three route count tests that follow ``test_fallback_count`` were
-measured one at a time on a quiet machine, through their own result files.
+total. The four route count tests that follow ``test_fallback_count`` were
+measured one at a time through their own result files, the first three on a
+quiet machine and ``test_teardown_count`` at a load of about 7 on 8 cores.
 They fail on VRF_ROUTES but run to their end, so their times are those of
 full runs, and they are left out of the total as well.
 
@@ -196,6 +197,7 @@ Run                                                     Test      Coverage
 ``test_hidden_route_count``                               32
 ``test_pending_fallback_count``                           46
 ``test_route_count_random``                               46
+``test_teardown_count``                                   20
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
 ``test_insert_above_random``, random start                 5
@@ -885,6 +887,18 @@ coverage runs of section 2.1 reach without these tests.
        of the final removal. Every pool is then checked against its reset
        value.
      - ``test_route_count_random``
+     - none
+   * - M-10
+     - A /15 under both /16s and a /31 under both /32s, each alone and under
+       a /14 or a /30 that merged first, are deleted in one burst behind a
+       far /128. The halves' deletes go ahead of the covered route's delete,
+       so no delete waits for a status. In further rounds the covered route
+       is added again behind its own delete, which overwrites the pending
+       delete. Last, a /29 and then a /25 are added above the node of a /48
+       under a /12 and a /10, one at a time, and every route is deleted.
+       VRF_ROUTES is read each time the buffer drains, and every pool is
+       checked against its reset value at the end.
+     - ``test_teardown_count``
      - none
 
 4. Cover of a Node With a New Parent

@@ -307,3 +307,92 @@ async def route_count_random(dut, commands=70):
             if generator.random() < 0.7:
                 await counts.check(f"seed offset {offset}, {sent} commands")
     await finish_counts(env, counts, "random commands")
+
+
+# -----------------------------------------------------------------------------
+# Hidden routes torn down with the routes that hide them
+# -----------------------------------------------------------------------------
+
+# Covered route, the route above it, and whether the covered route is added
+# again behind its own delete
+TEARDOWN_SHAPES = (
+    ("4600::/15",     None,            False),
+    ("4600::/15",     "4600::/14",     False),
+    ("7d01:db8::/31", None,            False),
+    ("7d01:db8::/31", "7d01:db8::/30", False),
+    ("4a00::/15",     None,            True),
+    ("4a00::/15",     "4a00::/14",     True),
+    ("7d01:dc0::/31", None,            True),
+    ("7d01:dc0::/31", "7d01:dc0::/30", True),
+)
+
+# Added one at a time, the last two above the /48's node
+INSERT_ROUTES = ("7c00::/10", "7c00::/12", "7c01:db8:1::/48", "7c01:db8::/29", "7c01:d80::/25")
+
+
+def halves(key):
+    vrf, length, prefix = key
+    return [(vrf, length + 1, prefix | half << (127 - length)) for half in (0, 1)]
+
+
+async def teardown_round(env, generator, counts, index, shape):
+    """A covered route and both halves deleted in one burst behind a far host route.
+
+    The halves' deletes go first: a delete of the covered route ahead of
+    them would hold each of them until its status is in.
+    """
+    text, above_text, again = shape
+    vrf = index % env.num_vrf
+    covered = (vrf, *net(text))
+    inners = halves(covered)
+    above = [(vrf, *net(above_text))] if above_text else []
+    host = (vrf, 128, (0x5 << 125) | generator.getrandbits(125))
+    addresses = probe_addresses(generator, [*above, covered, *inners], per_route=4) + [(vrf, host[2])] * 4
+    env.all_ports(address_source(generator, addresses), valid_rate=LOOKUP_RATE)
+    name = f"vrf {vrf} {text} under both halves"
+    if above:
+        name += f" and over {above_text}"
+    if again:
+        name += ", added again behind its delete"
+
+    if above:
+        await burst(env, [add(*above[0], 400 + index)])
+        await counts.check(f"{name}: the cover added")
+    await burst(env, [add(*key, 500 + 10 * index + number) for number, key in enumerate([covered, *inners])])
+    await counts.check(f"{name}: added")
+
+    commands = [add(*host, 600 + index), *(delete(*key) for key in inners), delete(*covered)]
+    if again:
+        commands.append(add(*covered, 700 + index))
+    await burst(env, commands, window=QUEUE_DEPTH)
+    env.log.info("%s: DELTA_OCC %d once the statuses are in", name, await env.occupancy())
+    await counts.check(f"{name}: torn down")
+
+    await burst(env, remove_all(env))
+    await counts.check(f"{name}: every route deleted")
+
+
+async def insert_above_teardown(env, generator, counts, vrf=1):
+    """Routes added above a deeper node one at a time, then deleted, the inserted ones first."""
+    keys = [(vrf, *net(text)) for text in INSERT_ROUTES]
+    env.all_ports(address_source(generator, probe_addresses(generator, keys, per_route=4)), valid_rate=LOOKUP_RATE)
+    for key, text in zip(keys, INSERT_ROUTES):
+        await burst(env, [add(*key, 800 + key[1])])
+        await counts.check(f"{text} added")
+
+    await burst(env, [delete(*key) for key in keys[3:]])
+    await counts.check("the /29 and /25 above the /48 deleted")
+
+    await burst(env, [delete(*key) for key in keys[2::-1]])
+    await counts.check("the /48, /12 and /10 deleted")
+
+
+async def teardown_count(dut):
+    """Hidden routes deleted in one burst with the longer routes that hide them."""
+    env = await start(dut, "corners")
+    generator = random.Random(SEEDS["corners"] + 45)
+    counts = RouteCounts(env)
+    for index, shape in enumerate(TEARDOWN_SHAPES):
+        await teardown_round(env, generator, counts, index, shape)
+    await insert_above_teardown(env, generator, counts)
+    await finish_counts(env, counts, "teardown")

@@ -247,3 +247,8 @@ async def test_pending_fallback_count(dut):
 @cocotb.test(timeout_time=2000, timeout_unit="us")
 async def test_route_count_random(dut):
     await count_cases.route_count_random(dut)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="us")
+async def test_teardown_count(dut):
+    await count_cases.teardown_count(dut)

@@ -21,7 +21,7 @@ COCOTB_TESTS_lpm6 := test_init_registers test_pool_query_wait test_command_error
                      test_mc6_cover_before_retire test_mc6_reclaim test_insert_above_deeper \
                      test_insert_above_random test_collapse_pages test_path_delete_pages test_long_route_count \
                      test_fallback_count test_hidden_route_count test_pending_fallback_count \
-                     test_route_count_random
+                     test_route_count_random test_teardown_count
 
 # Tests run again from a random start state of every flop and memory
 COCOTB_RANDOM_INIT_lpm6 := test_reset_first_cycle test_small_table test_insert_above_random
