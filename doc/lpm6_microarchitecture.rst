@@ -1059,6 +1059,22 @@ path in random order. After each of them the VRF must hold as many blocks in
 every pool as before it. The bench fails when one of the walk cases or
 copy-back kinds is never reached.
 
+Two groups of cases check the route count pulses of section 4.8. In the first,
+a /20 add and a /24 delete inside it, which falls back to the /20, are both
+committed before either is offered, and the bench offers them in both orders.
+The pending /20 add is then overwritten by a delete of the /20 once the /24
+delete has retired, while it is in merge, and before it is offered, with
+either entry offered first. Such entries are visible to the bench's lookups
+from the cycle after their commit, the fallbacks of deletes inside a committed
+prefix are rewritten as the delta buffer rewrites them, and lookups are
+compared with the routes committed as of their acceptance. A pulse is expected
+for an add whose key is absent from the routes of the entries retired before
+it, and for a delete whose key is present there. In the second group a route
+whose positions are all held by longer routes of its stage is added, modified
+and deleted: a /20 under both /21s (added after them and before them), a /14
+under four /16s, a /5 under both /6s and a /127 under both /128s. The pulses
+that the two faults of section 4.8 affect fail until those faults are mended.
+
 The merge times below, from offer to retirement at one token in 8 cycles, were
 measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``).
 
@@ -1094,7 +1110,7 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 
-The whole bench (425 entries, about 219,000 replayed lookups) takes about 11
+The whole bench (485 entries, about 242,000 replayed lookups) takes about 11
 CPU-seconds.
 
 4.12 Limitations

@@ -453,11 +453,13 @@ module tb;
     return (len == 0) ? '0 : ~(128'h0) << (128 - len);
   endfunction
 
-  function automatic int find_route(input int vrf, input bit [127:0] prefix, input int len);
-    for (int i = 0; i < routes[vrf].size(); i++) begin
-      if ((routes[vrf][i].len == len) && (routes[vrf][i].prefix == prefix)) return i;
-    end
+  function automatic int find_in(input route_s list[$], input bit [127:0] prefix, input int len);
+    foreach (list[i]) if ((list[i].len == len) && (list[i].prefix == prefix)) return i;
     return -1;
+  endfunction
+
+  function automatic int find_route(input int vrf, input bit [127:0] prefix, input int len);
+    return find_in(routes[vrf], prefix, len);
   endfunction
 
   // Longest route of the VRF over the address, shorter than limit when given
@@ -570,7 +572,7 @@ module tb;
   task automatic probe(input int vrf, input bit [127:0] addr, input string label);
     l6_route_t got;
     l6_route_t want;
-    got  = trie_lookup(vrf, addr);
+    got  = resolve_at(vrf, addr, -1, 1'b0, '0);
     want = model_lookup(vrf, addr);
     if (got != want) begin
       $error("%s: VRF %0d %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d", label, vrf, addr, got.valid,
@@ -712,6 +714,7 @@ module tb;
   route_s          flight_after  [2][$];
   bit      [127:0] flight_addr   [2][8];
   string           flight_label  [2];
+  bit              flight_listed [2];
   int              flight_slot = 0;
   int unsigned     flight_probes = 0;
 
@@ -726,14 +729,63 @@ module tb;
     return best;
   endfunction
 
-  // Result by the resolve rule: the visible entry decides when it matches
-  // and the trie has nothing as long, else the trie, else the default route
+  // ===========================================================================
+  // Entries committed ahead of their merge
+  // ===========================================================================
+
+  // Each version of such an entry is visible from the cycle after its commit
+  // to its retirement, its overwrite or the rewrite of its fallback. While
+  // any is kept, lookups of its VRF are compared with the committed tables
+  // logged below instead of the tables of the entry under merge.
+  localparam int OPEN = 32'h3fff_ffff;
+
+  typedef struct {
+    int              idx;
+    int              from;
+    int              through;
+    bit              taken;
+    bit              charged;
+    l6_delta_route_t entry;
+  } ahead_t;
+
+  ahead_t      ahead         [$];
+  bit          log_on = 0;
+  int          log_vrf = 0;
+  int          log_size = 0;
+  route_s      log_table     [8][$];
+  int          log_from      [8];
+  route_s      merged        [$];
+
+  function automatic l6_route_t logged_lookup(input int accept, input bit [127:0] addr);
+    for (int i = log_size - 1; i > 0; i--) begin
+      if (accept >= log_from[i]) return longest_in(log_table[i], addr);
+    end
+    return longest_in(log_table[0], addr);
+  endfunction
+
+  function automatic bit entry_matches(input l6_delta_route_t entry, input int vrf, input bit [127:0] addr);
+    return (int'(entry.vrf) == vrf) && (((addr ^ entry.prefix) & mask_of(entry.len)) == '0);
+  endfunction
+
+  // Result by the resolve rule: the longest visible entry decides when it
+  // matches and the trie has nothing as long, else the trie, else the default
+  // route. Entries committed ahead of their merge are visible from their own
+  // records; a lookup of the trie as it stands sees them as in the next cycle.
   function automatic l6_route_t resolve_at(input int vrf, input bit [127:0] addr, input int accept,
                                            input bit entry_visible, input l6_delta_route_t entry);
     l6_route_t trie;
+    int        seen;
     trie = trie_lookup(vrf, addr, accept, 1'b0);
-    if (entry_visible && (int'(entry.vrf) == vrf) && (((addr ^ entry.prefix) & mask_of(entry.len)) == '0) &&
-        (!trie.valid || (trie.len <= entry.len))) begin
+    entry_visible = entry_visible && entry_matches(entry, vrf, addr);
+    seen = (accept < 0) ? int'(now) + 1 : accept;
+    foreach (ahead[i]) begin
+      if ((ahead[i].from <= seen) && (seen <= ahead[i].through) && entry_matches(ahead[i].entry, vrf, addr) &&
+          (!entry_visible || (ahead[i].entry.len > entry.len))) begin
+        entry = ahead[i].entry;
+        entry_visible = 1'b1;
+      end
+    end
+    if (entry_visible && (!trie.valid || (trie.len <= entry.len))) begin
       return entry.del ? entry.fallback : '{valid: 1'b1, len: entry.len, nh: entry.nh};
     end
     if (trie.valid) return trie;
@@ -747,13 +799,15 @@ module tb;
     other = 1 - slot;
     if (accept < int'(flight_first[slot])) begin
       got  = resolve_at(flight_vrf[slot], addr, accept,
-                        (accept >= int'(flight_first[other])) && (accept <= int'(flight_retire[other])),
-                        flight_entry[other]);
+                        !flight_listed[other] && (accept >= int'(flight_first[other])) &&
+                        (accept <= int'(flight_retire[other])), flight_entry[other]);
       want = longest_in(flight_before[slot], addr);
     end else begin
-      got  = resolve_at(flight_vrf[slot], addr, accept, accept <= int'(flight_retire[slot]), flight_entry[slot]);
+      got  = resolve_at(flight_vrf[slot], addr, accept, !flight_listed[slot] && (accept <= int'(flight_retire[slot])),
+                        flight_entry[slot]);
       want = longest_in(flight_after[slot], addr);
     end
+    if (log_on && (flight_vrf[slot] == log_vrf)) want = logged_lookup(accept, addr);
     flight_probes++;
     if (got != want) begin
       $error("%s: lookup accepted in cycle %0d on %h gives valid %0d /%0d nh %0d, expected valid %0d /%0d nh %0d",
@@ -856,8 +910,7 @@ module tb;
   function automatic void apply_route(ref route_s list[$], input bit del, input bit [127:0] prefix, input int len,
                                       input int nh);
     int found;
-    found = -1;
-    foreach (list[i]) if ((list[i].len == len) && (list[i].prefix == prefix)) found = i;
+    found = find_in(list, prefix, len);
     if (del) begin
       if (found >= 0) list.delete(found);
     end else if (found >= 0) begin
@@ -867,21 +920,13 @@ module tb;
     end
   endfunction
 
-  task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
-                       input string label);
+  // Delta entry of one command, its fallback taken from the committed routes
+  function automatic l6_delta_route_t make_entry(input bit del, input int vrf, input bit [127:0] prefix,
+                                                 input int len, input int nh);
     l6_delta_route_t entry;
     int              fallback;
-    int              existing;
-    bit              counted;
-    bit              count_add;
-    int unsigned     start;
-    int              errors_before;
-    int unsigned     merge_time;
-    int              slot;
-    prefix = prefix & mask_of(len);
-    existing = find_route(vrf, prefix, len);
+    prefix   = prefix & mask_of(len);
     fallback = longest(vrf, prefix, len);
-    errors_before = errors;
     entry = '0;
     entry.del = del;
     entry.vrf = VRF_W'(vrf);
@@ -895,41 +940,52 @@ module tb;
           nh: NH_W'(routes[vrf][fallback].nh)
       };
     end
+    return entry;
+  endfunction
+
+  // One entry offered, merged and checked against the tables before and
+  // after it. A listed entry is visible to lookups through its own records.
+  task automatic offer(input int idx, input l6_delta_route_t entry, input bit charged, input bit existed,
+                       input route_s routes_before[$], input route_s routes_after[$], input bit listed,
+                       input string label);
+    int          vrf;
+    bit          counted;
+    bit          count_add;
+    int unsigned start;
+    int          errors_before;
+    int unsigned merge_time;
+    int          slot;
+    vrf = entry.vrf;
+    errors_before = errors;
 
     // Table before and after the entry, and the addresses looked up through
     // its merge, in a record whose previous window has closed
     slot = flight_slot;
     while (flight_active[slot]) @(posedge clk);
-    flight_before[slot] = routes[vrf];
-    flight_after[slot]  = routes[vrf];
-    if (del) begin
-      if (existing >= 0) flight_after[slot].delete(existing);
-    end else if (existing >= 0) begin
-      flight_after[slot][existing].nh = nh;
-    end else begin
-      flight_after[slot].push_back('{prefix: prefix, len: len, nh: nh});
-    end
-    flight_addr[slot][0] = prefix;
-    flight_addr[slot][1] = prefix | ~mask_of(len);
+    flight_before[slot] = routes_before;
+    flight_after[slot]  = routes_after;
+    flight_addr[slot][0] = entry.prefix;
+    flight_addr[slot][1] = entry.prefix | ~mask_of(entry.len);
     for (int k = 2; k < 8; k++) begin
       bit [127:0] noise;
       int         near;
       noise = {$urandom, $urandom, $urandom, $urandom};
-      near  = (k < 5) ? len : ((len > 8 * (k - 2)) ? len - 8 * (k - 2) : 0);
-      flight_addr[slot][k] = (prefix & mask_of(near)) | (noise & ~mask_of(near));
+      near  = (k < 5) ? entry.len : ((entry.len > 8 * (k - 2)) ? entry.len - 8 * (k - 2) : 0);
+      flight_addr[slot][k] = (entry.prefix & mask_of(near)) | (noise & ~mask_of(near));
     end
 
     @(negedge clk);
     flight_vrf[slot]    = vrf;
     flight_entry[slot]  = entry;
+    flight_listed[slot] = listed;
     flight_label[slot]  = label;
     flight_first[slot]  = now;
-    flight_retire[slot] = 32'h3fff_ffff;
+    flight_retire[slot] = OPEN;
     flight_active[slot] = 1;
     delta_merge_valid   = 1'b1;
-    delta_merge_idx     = DELTA_IDX_W'(entry_count);
+    delta_merge_idx     = DELTA_IDX_W'(idx);
     delta_merge_route   = entry;
-    delta_merge_charged = !del;
+    delta_merge_charged = charged;
     start               = now;
     @(posedge clk);
     while (!merge_delta_take) @(posedge clk);
@@ -944,8 +1000,8 @@ module tb;
         $finish;
       end
     end
-    if (merge_delta_retire_idx != DELTA_IDX_W'(entry_count)) begin
-      $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, entry_count);
+    if (merge_delta_retire_idx != DELTA_IDX_W'(idx)) begin
+      $error("%s: retired entry %0d, expected %0d", label, merge_delta_retire_idx, idx);
       errors++;
     end
     flight_retire[slot] = now;
@@ -954,11 +1010,15 @@ module tb;
     count_add = merge_regs_route_add;
     merge_time = now - start;
     if (merge_time > merge_cycles_max) merge_cycles_max = merge_time;
-    entry_count++;
 
     // Reference after the entry
-    check_count(label, del, existing >= 0, counted, count_add);
-    routes[vrf] = flight_after[slot];
+    check_count(label, entry.del, existed, counted, count_add);
+    if (listed) begin
+      foreach (ahead[i]) if ((ahead[i].idx == idx) && (ahead[i].through == OPEN)) ahead[i].through = now;
+      apply_route(merged, entry.del, entry.prefix, entry.len, entry.nh);
+    end else begin
+      routes[vrf] = flight_after[slot];
+    end
 
     // Every write has been performed once the entry retires, so the trie is
     // read back at once and the next entry follows while tokens are in flight
@@ -966,11 +1026,119 @@ module tb;
       $error("%s: retired with reserve pages %h still lent", label, alloc_merge_lent);
       errors++;
     end
-    probe_all(vrf, prefix, len, label);
+    probe_all(vrf, entry.prefix, entry.len, label);
     check_all(label);
     if (errors == errors_before) passed++;
     else failed++;
-    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, del ? "delete" : "add   ", vrf, len, merge_time);
+    $display("%-44s %s VRF %0d /%0d  %0d cycles", label, entry.del ? "delete" : "add   ", vrf, entry.len, merge_time);
+  endtask
+
+  task automatic merge(input bit del, input int vrf, input bit [127:0] prefix, input int len, input int nh,
+                       input string label);
+    l6_delta_route_t entry;
+    route_s          routes_after [$];
+    int              idx;
+    entry        = make_entry(del, vrf, prefix, len, nh);
+    routes_after = routes[vrf];
+    apply_route(routes_after, del, entry.prefix, len, nh);
+    idx = entry_count;
+    entry_count++;
+    offer(idx, entry, !del, find_route(vrf, entry.prefix, len) >= 0, routes[vrf], routes_after, 1'b0, label);
+  endtask
+
+  // A command committed ahead of its merge overwrites the pending entry of its
+  // key and rewrites the fallback of every delete inside its prefix, as the
+  // delta buffer does. The delta index of its entry is returned.
+  function automatic int commit_ahead(input bit del, input int vrf, input bit [127:0] prefix, input int len,
+                                      input int nh);
+    l6_delta_route_t entry;
+    l6_delta_route_t inner;
+    int              idx;
+    bit              charged;
+    int              count;
+    entry   = make_entry(del, vrf, prefix, len, nh);
+    idx     = -1;
+    charged = !del;
+    count   = ahead.size();
+    for (int i = 0; i < count; i++) begin
+      inner = ahead[i].entry;
+      if ((ahead[i].through != OPEN) || (int'(inner.vrf) != vrf)) continue;
+      if ((inner.len == entry.len) && (inner.prefix == entry.prefix)) begin
+        ahead[i].through = now;
+        if (!ahead[i].taken) begin
+          idx     = ahead[i].idx;
+          charged = charged || ahead[i].charged;
+        end
+      end else if (inner.del && (inner.len > entry.len) && (((inner.prefix ^ entry.prefix) & mask_of(len)) == '0)) begin
+        if (!del && (!inner.fallback.valid || (len >= inner.fallback.len))) begin
+          inner.fallback = '{valid: 1'b1, len: L6_LEN_W'(len), nh: NH_W'(nh)};
+        end else if (del && inner.fallback.valid && (inner.fallback.len == len)) begin
+          inner.fallback = entry.fallback;
+        end else begin
+          continue;
+        end
+        ahead[i].through = now;
+        ahead.push_back('{idx: ahead[i].idx, from: now + 1, through: OPEN, taken: ahead[i].taken,
+                          charged: ahead[i].charged, entry: inner});
+      end
+    end
+    if (idx < 0) begin
+      idx = entry_count;
+      entry_count++;
+    end
+    ahead.push_back('{idx: idx, from: now + 1, through: OPEN, taken: 1'b0, charged: charged, entry: entry});
+    apply_route(routes[vrf], del, entry.prefix, len, nh);
+    if (log_size == 8) begin
+      $error("more than 7 commits ahead of their merge");
+      errors++;
+    end else begin
+      log_table[log_size] = routes[vrf];
+      log_from[log_size]  = now + 1;
+      log_size++;
+    end
+    return idx;
+  endfunction
+
+  // The entry of a delta index as it now stands, counted against the routes
+  // of the entries retired before it
+  task automatic offer_ahead(input int idx, input string label);
+    int pick;
+    int vrf;
+    pick = -1;
+    foreach (ahead[i]) if ((ahead[i].idx == idx) && (ahead[i].through == OPEN)) pick = i;
+    if (pick < 0) begin
+      $error("%s: no entry %0d to offer", label, idx);
+      errors++;
+      failed++;
+      return;
+    end
+    ahead[pick].taken = 1'b1;
+    vrf = ahead[pick].entry.vrf;
+    offer(idx, ahead[pick].entry, ahead[pick].charged,
+          find_in(merged, ahead[pick].entry.prefix, ahead[pick].entry.len) >= 0, routes[vrf], routes[vrf], 1'b1,
+          label);
+  endtask
+
+  task automatic begin_ahead(input int vrf);
+    log_on       = 1;
+    log_vrf      = vrf;
+    log_table[0] = routes[vrf];
+    log_from[0]  = 0;
+    log_size     = 1;
+    merged       = routes[vrf];
+  endtask
+
+  // Once every entry committed ahead has retired and its lookups are done
+  task automatic end_ahead();
+    foreach (ahead[i]) begin
+      if (ahead[i].through == OPEN) begin
+        $error("entry %0d committed ahead of its merge was never merged", ahead[i].idx);
+        errors++;
+      end
+    end
+    while (flight_active[0] || flight_active[1]) @(posedge clk);
+    log_on = 0;
+    ahead.delete();
   endtask
 
   // A long entry with short adds offered in the rounds between its steps, as
@@ -979,7 +1147,6 @@ module tb;
                                   input int nh, input route_s shorts[$], input string label);
     l6_delta_route_t entry;
     int              long_idx;
-    int              fallback;
     int              existing;
     int              next;
     int              rounds;
@@ -990,16 +1157,7 @@ module tb;
     errors_before = errors;
     prefix   = prefix & mask_of(len);
     existing = find_route(vrf, prefix, len);
-    fallback = longest(vrf, prefix, len);
-    entry = '0;
-    entry.del = del;
-    entry.vrf = VRF_W'(vrf);
-    entry.prefix = prefix;
-    entry.len = L6_LEN_W'(len);
-    entry.nh = del ? '0 : NH_W'(nh);
-    if (del && (fallback >= 0)) begin
-      entry.fallback = '{valid: 1'b1, len: L6_LEN_W'(routes[vrf][fallback].len), nh: NH_W'(routes[vrf][fallback].nh)};
-    end
+    entry    = make_entry(del, vrf, prefix, len, nh);
     long_idx = entry_count;
     entry_count++;
 
@@ -1085,6 +1243,25 @@ module tb;
       merge(shorts[k].nh < 0, vrf, shorts[k].prefix, shorts[k].len, (shorts[k].nh < 0) ? 0 : shorts[k].nh,
             "short entry after the long entry");
     end
+  endtask
+
+  // A route under the longer routes of its stage that fill its range, added
+  // before or after them, then modified and deleted
+  task automatic hidden_route(input int vrf, input bit [127:0] prefix, input int len, input int longer,
+                              input bit longer_first, input string label);
+    int unsigned baseline[L6_NUM_POOLS];
+    count_held(vrf, baseline);
+    if (!longer_first) merge(0, vrf, prefix, len, 500, {label, ", add"});
+    for (int k = 0; k < (1 << (longer - len)); k++) begin
+      merge(0, vrf, prefix | (128'(k) << (128 - longer)), longer, 510 + k, {label, ", longer add"});
+    end
+    if (longer_first) merge(0, vrf, prefix, len, 500, {label, ", add"});
+    merge(0, vrf, prefix, len, 501, {label, ", modify"});
+    merge(1, vrf, prefix, len, 0, {label, ", delete"});
+    for (int k = 0; k < (1 << (longer - len)); k++) begin
+      merge(1, vrf, prefix | (128'(k) << (128 - longer)), longer, 0, {label, ", longer delete"});
+    end
+    check_pools(vrf, baseline, label);
   endtask
 
   // Blocks of one VRF in every pool, for the pool check after a case
@@ -1352,6 +1529,81 @@ module tb;
         check_pools(1, baseline, "routes of one path deleted in random order");
       end
     end
+
+    // Route counts of a /24 delete and the /20 add it falls back to, both
+    // committed before either is offered. The pair is offered in both orders,
+    // and then with the add overwritten by a delete of the /20 after the /24
+    // delete retires, during its merge, before its offer, and before its offer
+    // with the /20 offered first.
+    begin
+      bit          [127:0] wide;
+      bit          [127:0] narrow;
+      int unsigned         baseline [L6_NUM_POOLS];
+      int                  wide_idx;
+      int                  narrow_idx;
+      wide   = v6(16'h7a01, 16'h2000);
+      narrow = v6(16'h7a01, 16'h2300);
+      if (find_route(0, '0, 0) >= 0) merge(1, 0, '0, 0, 0, "default route delete before the count pairs");
+
+      for (int order = 0; order < 6; order++) begin
+        count_held(0, baseline);
+        merge(0, 0, narrow, 24, 400 + order, "/24 for a pair committed ahead");
+        begin_ahead(0);
+        @(negedge clk);
+        wide_idx = commit_ahead(0, 0, wide, 20, 410 + order);
+        @(negedge clk);
+        narrow_idx = commit_ahead(1, 0, narrow, 24, 0);
+        case (order)
+          0: begin
+            offer_ahead(narrow_idx, "/24 delete ahead of its fallback's add");
+            offer_ahead(wide_idx, "/20 add after the delete inside it");
+          end
+          1: begin
+            offer_ahead(wide_idx, "/20 add ahead of the delete inside it");
+            offer_ahead(narrow_idx, "/24 delete after its fallback's add");
+          end
+          2: begin
+            offer_ahead(narrow_idx, "/24 delete, its fallback's add then deleted");
+            @(negedge clk);
+            void'(commit_ahead(1, 0, wide, 20, 0));
+            offer_ahead(wide_idx, "/20 delete over its add, /24 retired");
+          end
+          3: begin
+            fork
+              offer_ahead(narrow_idx, "/24 delete, its fallback deleted in merge");
+              begin
+                @(posedge clk iff merge_delta_take);
+                repeat (8) @(negedge clk);
+                void'(commit_ahead(1, 0, wide, 20, 0));
+              end
+            join
+            offer_ahead(wide_idx, "/20 delete over its add, /24 in merge");
+          end
+          default: begin
+            @(negedge clk);
+            void'(commit_ahead(1, 0, wide, 20, 0));
+            if (order == 4) begin
+              offer_ahead(narrow_idx, "/24 delete, its fallback deleted ahead");
+              offer_ahead(wide_idx, "/20 delete over its add, /24 pending");
+            end else begin
+              offer_ahead(wide_idx, "/20 delete over its add, ahead of the /24");
+              offer_ahead(narrow_idx, "/24 delete after the /20 delete");
+            end
+          end
+        endcase
+        end_ahead();
+        if (find_route(0, wide, 20) >= 0) merge(1, 0, wide, 20, 0, "/20 delete after the pair");
+        check_pools(0, baseline, "pair committed ahead");
+      end
+    end
+
+    // Routes whose positions are all held by longer routes of their stage
+    hidden_route(1, v6(16'h7b01, 16'h2000), 20, 21, 1, "/20 under both /21s");
+    hidden_route(1, v6(16'h7b01, 16'h2000), 20, 21, 0, "/20 ahead of both /21s");
+    hidden_route(1, v6(16'h7b04), 14, 16, 1, "/14 under four /16s");
+    hidden_route(1, v6(16'h8000), 5, 6, 1, "/5 under both /6s");
+    hidden_route(1, v6(16'h7b02, 16'h0db8, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0004), 127, 128, 1,
+                 "/127 under both /128s");
 
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
