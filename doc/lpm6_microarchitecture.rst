@@ -1059,7 +1059,7 @@ path in random order. After each of them the VRF must hold as many blocks in
 every pool as before it. The bench fails when one of the walk cases or
 copy-back kinds is never reached.
 
-Two groups of cases check the route count pulses of section 4.8. In the first,
+Four groups of cases check the route count pulses of section 4.8. In the first,
 a /20 add and a /24 delete inside it, which falls back to the /20, are both
 committed before either is offered, and the bench offers them in both orders.
 The pending /20 add is then overwritten by a delete of the /20 once the /24
@@ -1072,8 +1072,19 @@ for an add whose key is absent from the routes of the entries retired before
 it, and for a delete whose key is present there. In the second group a route
 whose positions are all held by longer routes of its stage is added, modified
 and deleted: a /20 under both /21s (added after them and before them), a /14
-under four /16s, a /5 under both /6s and a /127 under both /128s. The pulses
-that the two faults of section 4.8 affect fail until those faults are mended.
+under four /16s, a /5 under both /6s and a /127 under both /128s. The third
+group splits a level-1 /15 by its two /16s and a /31 by its two /32s, with no
+fallback and with an outer route of the same stage (a /14 and a /30). A far
+/128 add and the deletes of both halves and of the split route are committed
+before any of them is offered, so the split route's delete passes its fallback
+on to the pending deletes of the halves. The entries are offered in index
+order, with the split route's delete ahead of the halves, and with the split
+route added again over its pending delete once the halves have retired. The
+split route is then added, modified and deleted once more. In the last group
+a /10, a /12 and a /48 are added, then a /29 whose node is inserted above the
+/48's node and a /25 beside the /29, and all five are deleted in both orders,
+and again with a /26 in place of the /29. The pulses that the two faults of
+section 4.8 affect fail until those faults are mended.
 
 The merge times below, from offer to retirement at one token in 8 cycles, were
 measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``).
@@ -1110,7 +1121,7 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 
-The whole bench (485 entries, about 242,000 replayed lookups) takes about 11
+The whole bench (665 entries, about 278,000 replayed lookups) takes about 12
 CPU-seconds.
 
 4.12 Limitations

@@ -1264,6 +1264,78 @@ module tb;
     check_pools(vrf, baseline, label);
   endtask
 
+  // A route split exactly by its two halves, all three deleted ahead of their
+  // merge behind a far /128 add. The route's delete commits last, so its
+  // fallback passes on to the pending deletes of the halves. Order 0 offers
+  // the entries in index order, order 1 the route's delete before the halves,
+  // and order 2 adds the route again over its pending delete once the halves
+  // have retired. An outer route of the same stage, when outer_len is given,
+  // is the fallback that the route's delete passes on.
+  task automatic split_route(input int vrf, input bit [127:0] prefix, input int len, input int outer_len,
+                             input bit [127:0] far, input int order, input string label);
+    int unsigned baseline[L6_NUM_POOLS];
+    bit [127:0]  upper;
+    int          far_idx;
+    int          lower_idx;
+    int          upper_idx;
+    int          route_idx;
+    string       half;
+    count_held(vrf, baseline);
+    prefix = prefix & mask_of(len);
+    upper  = prefix | (128'(1) << (127 - len));
+    half   = $sformatf("/%0d", len + 1);
+    if (outer_len >= 0) merge(0, vrf, prefix, outer_len, 8, {label, ", outer add"});
+    merge(0, vrf, prefix, len, 1, {label, ", add"});
+    merge(0, vrf, prefix, len + 1, 2, {label, ", lower ", half, " add"});
+    merge(0, vrf, upper, len + 1, 3, {label, ", upper ", half, " add"});
+
+    // Commits ahead of every offer
+    begin_ahead(vrf);
+    @(negedge clk);
+    far_idx = commit_ahead(0, vrf, far, 128, 4);
+    @(negedge clk);
+    lower_idx = commit_ahead(1, vrf, prefix, len + 1, 0);
+    @(negedge clk);
+    upper_idx = commit_ahead(1, vrf, upper, len + 1, 0);
+    @(negedge clk);
+    route_idx = commit_ahead(1, vrf, prefix, len, 0);
+
+    offer_ahead(far_idx, {label, ", far /128 add"});
+    if (order == 1) offer_ahead(route_idx, {label, ", delete ahead of its halves"});
+    offer_ahead(lower_idx, {label, ", lower ", half, " delete"});
+    offer_ahead(upper_idx, {label, ", upper ", half, " delete"});
+    if (order == 0) offer_ahead(route_idx, {label, ", delete after its halves"});
+    if (order == 2) begin
+      @(negedge clk);
+      void'(commit_ahead(0, vrf, prefix, len, 5));
+      offer_ahead(route_idx, {label, ", add over its pending delete"});
+    end
+    end_ahead();
+
+    // Added again after the ahead entries, then everything deleted
+    if (order != 2) merge(0, vrf, prefix, len, 6, {label, ", later add"});
+    merge(0, vrf, prefix, len, 7, {label, ", later modify"});
+    merge(1, vrf, prefix, len, 0, {label, ", later delete"});
+    merge(1, vrf, far, 128, 0, {label, ", far /128 delete"});
+    if (outer_len >= 0) merge(1, vrf, prefix, outer_len, 0, {label, ", outer delete"});
+    check_pools(vrf, baseline, label);
+  endtask
+
+  // Routes added in list order and deleted in list order or backwards
+  task automatic add_then_delete(input int vrf, input route_s list[$], input bit backwards, input string label);
+    int unsigned baseline[L6_NUM_POOLS];
+    int          pick;
+    count_held(vrf, baseline);
+    foreach (list[i]) begin
+      merge(0, vrf, list[i].prefix, list[i].len, list[i].nh, $sformatf("%s, /%0d add", label, list[i].len));
+    end
+    for (int i = 0; i < list.size(); i++) begin
+      pick = backwards ? list.size() - 1 - i : i;
+      merge(1, vrf, list[pick].prefix, list[pick].len, 0, $sformatf("%s, /%0d delete", label, list[pick].len));
+    end
+    check_pools(vrf, baseline, label);
+  endtask
+
   // Blocks of one VRF in every pool, for the pool check after a case
   function automatic void count_held(input int vrf, output int unsigned count[L6_NUM_POOLS]);
     foreach (count[p]) count[p] = 0;
@@ -1604,6 +1676,36 @@ module tb;
     hidden_route(1, v6(16'h8000), 5, 6, 1, "/5 under both /6s");
     hidden_route(1, v6(16'h7b02, 16'h0db8, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0004), 127, 128, 1,
                  "/127 under both /128s");
+
+    // Routes split exactly by their halves, with their deletes committed
+    // ahead of their merge: at level 1 and in a chunk, with no fallback and
+    // with an outer route of the same stage, in every offer order
+    for (int outer = 0; outer < 2; outer++) begin
+      for (int order = 0; order < 3; order++) begin
+        split_route(0, v6(16'h4600), 15, outer ? 14 : -1,
+                    v6(16'h7e01, 16'h0db8, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0001), order,
+                    $sformatf("level-1 /15 split, outer %0d, order %0d", outer, order));
+        split_route(0, v6(16'h7d01, 16'h0db8), 31, outer ? 30 : -1,
+                    v6(16'h7e01, 16'h0db8, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0, 16'h0002), order,
+                    $sformatf("/31 split, outer %0d, order %0d", outer, order));
+      end
+    end
+
+    // Covers of a node that a route node is inserted above, with the routes
+    // deleted in both orders
+    for (int middle = 0; middle < 2; middle++) begin
+      for (int backwards = 0; backwards < 2; backwards++) begin
+        route_s list[$];
+        list.delete();
+        list.push_back('{prefix: v6(16'h7c00), len: 10, nh: 700});
+        list.push_back('{prefix: v6(16'h7c00), len: 12, nh: 701});
+        list.push_back('{prefix: v6(16'h7c01, 16'h0db8, 16'h0001), len: 48, nh: 702});
+        list.push_back('{prefix: v6(16'h7c01, 16'h0db8) & mask_of(middle ? 26 : 29), len: middle ? 26 : 29,
+                         nh: 703});
+        list.push_back('{prefix: v6(16'h7c01, 16'h0d80), len: 25, nh: 704});
+        add_then_delete(1, list, backwards, $sformatf("cover above, /%0d node", middle ? 26 : 29));
+      end
+    end
 
     $display("entries %0d, tokens %0d, longest merge %0d cycles, lookups through merges %0d", entry_count,
              token_count, merge_cycles_max, flight_probes);
