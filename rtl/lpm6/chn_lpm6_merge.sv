@@ -8,9 +8,9 @@ module chn_lpm6_merge
   import chn_merge_pkg::*;
   import chn_lpm6_merge_pkg::*;
 #(
+    parameter int unsigned NUM_VRF    = 16,
     // Pool sizes are fixed by the allocator, the engine only carries addresses
     // verilator lint_off UNUSEDPARAM
-    parameter int unsigned NUM_VRF    = 16,
     parameter int unsigned POOL_SHIFT = 0
     // verilator lint_on UNUSEDPARAM
 ) (
@@ -150,8 +150,7 @@ module chn_lpm6_merge
   logic                                                         store_alloc_free_valid;
   l6_free_req_t                                                 store_alloc_free;
   logic                                                         seq_cover_start;
-  logic                                                         seq_cover_delete;
-  l6_route_t                                                    seq_cover_route;
+  m6_build_cfg_t                                                seq_cover_cfg;
   logic                                                         cover_seq_busy;
   logic                                                         cover_seq_present;
 
@@ -181,7 +180,7 @@ module chn_lpm6_merge
   l6_pool_pages_t                                               long_first_q;
   logic             [     G1_INDEX_W-1:0]                       long_group_q;
   logic             [       G1_INDEX_W:0]                       long_left_q;
-  logic                                                         long_present_q;
+  logic                                                         long_present;
   logic                                                         resume;
   logic             [                1:0]                       round_wait_q;
   logic                                                         step_end;
@@ -189,9 +188,6 @@ module chn_lpm6_merge
   // Groups of a long entry
   logic             [     G1_INDEX_W-1:0]                       offer_group;
   logic             [       G1_INDEX_W:0]                       offer_groups;
-  logic             [     G1_INDEX_W-1:0]                       offer_route_group;
-  logic             [     G1_INDEX_W-1:0]                       long_route_mask;
-  logic                                                         fallback_ahead;
 
   assign offer_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W] &
                        ~(G1_INDEX_W'(10'h3ff) >> delta_merge_route.len);
@@ -199,21 +195,9 @@ module chn_lpm6_merge
       delta_merge_route.len
   ) ? ((G1_INDEX_W + 1)'(1) << (L6_LEN_W'(G1_INDEX_W) - delta_merge_route.len)) : (G1_INDEX_W + 1)'(1);
 
-  // A delete that falls back to the suspended long add writes no fallback in
-  // a group the add has not reached, because a leaf written there ahead of
-  // the add's step would make the add look present. The step writes the
-  // route later, and the add's delta entry answers lookups until then.
-  assign offer_route_group = delta_merge_route.prefix[L6_ADDR_W-1-:G1_INDEX_W];
-  assign long_route_mask = ~(G1_INDEX_W'(10'h3ff) >> long_entry_q.len);
-  assign fallback_ahead = long_suspended_q && !long_entry_q.del && delta_merge_route.del &&
-                          delta_merge_route.fallback.valid && (delta_merge_route.vrf == long_entry_q.vrf) &&
-                          (delta_merge_route.fallback.len == long_entry_q.len) &&
-                          (((offer_route_group ^ long_group_q) & long_route_mask) == '0) &&
-                          (offer_route_group >= long_group_q);
-
   assign entry_long = l6_long_entry(entry_q.len);
   assign entry_last = groups_left_q == (G1_INDEX_W + 1)'(1);
-  assign entry_present = seq_intake_present || (entry_long && long_present_q);
+  assign entry_present = entry_long ? long_present : seq_intake_present;
 
   // A long entry resumes once the round that its last step started is over.
   // The buffer judges a round two cycles after its start, so its done flag is
@@ -253,7 +237,6 @@ module chn_lpm6_merge
       long_first_q     <= '0;
       long_group_q     <= '0;
       long_left_q      <= '0;
-      long_present_q   <= 1'b0;
       round_wait_q     <= '0;
     end else begin
       intake_seq_start <= merge_delta_take || resume;
@@ -273,12 +256,8 @@ module chn_lpm6_merge
         hold_first_q    <= delta_merge_charged ? l6_hold_pages(delta_merge_route.len) : '0;
         group_q         <= offer_group;
         groups_left_q   <= offer_groups;
-        if (fallback_ahead) begin
-          entry_q.fallback <= '0;
-        end
         if (l6_long_entry(delta_merge_route.len)) begin
-          long_held_q    <= 1'b1;
-          long_present_q <= 1'b0;
+          long_held_q <= 1'b1;
         end
       end else if (resume) begin
         busy_q           <= 1'b1;
@@ -301,7 +280,6 @@ module chn_lpm6_merge
         long_first_q     <= hold_first_q;
         long_group_q     <= group_q + 1'b1;
         long_left_q      <= groups_left_q - 1'b1;
-        long_present_q   <= entry_present;
       end else if (seq_intake_done) begin
         busy_q <= 1'b0;
         if (entry_long) begin
@@ -358,7 +336,19 @@ module chn_lpm6_merge
   end
   assign merge_alloc_credit_vrf = entry_q.vrf;
 
-  // Route counts
+  // Route counts. Routes of lengths 1 to 9 span several groups, and their
+  // presence is kept per key rather than read from the trie.
+  chn_lpm6_merge_long #(
+      .NUM_VRF(NUM_VRF)
+  ) u_long (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .intake_long_start  (intake_seq_start),
+      .intake_long_retire (merge_delta_retire),
+      .intake_long_entry  (entry_q),
+      .long_intake_present(long_present)
+  );
+
   assign merge_regs_done = merge_delta_retire;
   assign merge_regs_route_valid = merge_delta_retire && (entry_q.del ? entry_present : !entry_present);
   assign merge_regs_route_vrf = entry_q.vrf;
@@ -456,8 +446,7 @@ module chn_lpm6_merge
       .store_seq_done             (store_seq_done),
       .store_seq_pointer          (store_seq_pointer),
       .reloc_seq_done             (reloc_seq_done),
-      .seq_cover_delete           (seq_cover_delete),
-      .seq_cover_route            (seq_cover_route),
+      .seq_cover_cfg              (seq_cover_cfg),
       .cover_seq_busy             (cover_seq_busy)
   );
 
@@ -499,7 +488,7 @@ module chn_lpm6_merge
       .PUSH_T     (l6_leaf_t),
       .ROUTE_LEN_W(L6_LEN_W),
       .WORD_W     (M6_LEAF_WORD_W),
-      .RULE_T     (m6_rule),
+      .RULE_T     (m6_mark_rule),
       .COMPRESSED (1'b1)
   ) u_build (
       .clk                   (clk),
@@ -590,9 +579,7 @@ module chn_lpm6_merge
   chn_lpm6_merge_cover u_cover (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .seq_cover_delete      (seq_cover_delete),
-      .seq_cover_len         (entry_q.len),
-      .seq_cover_route       (seq_cover_route),
+      .seq_cover_cfg         (seq_cover_cfg),
       .seq_cover_start       (seq_cover_start),
       .token_cover_commit_ok (token_commit_ok),
       .build_cover_push_valid(build_cover_push_valid),

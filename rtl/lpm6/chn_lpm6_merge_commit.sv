@@ -76,7 +76,7 @@ module chn_lpm6_merge_commit
   logic          collapse_check_q;
   logic          child_read_q;
   l6_leaf_t      child_leaf_q;
-  l6_route_t     child_cover_q;
+  l6_cover_t     child_cover_q;
   logic          commit_target_q;
   l6_leaf_t      commit_leaf_q;
   logic          commit_cover_q;
@@ -141,22 +141,27 @@ module chn_lpm6_merge_commit
   assign child_rsp_word  = l6_cover_word_t'(ram_merge_rsp[child_cover_ram].rdata[L6_COVER_W-1:0]);
   assign default_rsp     = l6_route_t'(ram_merge_rsp[L6_RAM_DEF].rdata[L6_ROUTE_W-1:0]);
 
-  // Child cover once this entry's rule has applied to it
+  // Child cover once this entry's rule has applied to it, and whether it
+  // shows the route
+  l6_leaf_t  child_rsp_leaf;
+  l6_leaf_t  child_rule_leaf;
   // verilator lint_off UNUSEDSIGNAL
-  l6_route_t child_cover_after;
+  l6_cover_t child_cover_after;
   // verilator lint_on UNUSEDSIGNAL
+  logic      child_in_range;
+  logic      child_present;
 
-  logic      child_cover_match;
-
-  assign child_cover_match = (job == JOB_ROUTE) && build_seq_result.pointer_in_range &&
-                             child_rsp_word.cover_route.valid && (child_rsp_word.cover_route.len == entry.len);
-  assign child_cover_after = child_cover_match ? walk.cover_route : child_rsp_word.cover_route;
+  assign child_rsp_leaf = m6_cover_leaf(m6_word_cover(child_rsp_word));
+  assign child_rule_leaf = m6_mark_rule::apply(walk.rule_cfg, child_rsp_leaf);
+  assign child_in_range = (job == JOB_ROUTE) && build_seq_result.pointer_in_range;
+  assign child_present = child_in_range && m6_mark_rule::present(walk.rule_cfg, child_rsp_leaf);
+  assign child_cover_after = child_in_range ? m6_leaf_cover(child_rule_leaf) : m6_word_cover(child_rsp_word);
 
   // A node with one pointer and no route leaf still holds a route if its
   // child's cover is valid, so that cover is read first
   assign commit_seq_collapse = entry.del && ((job == JOB_ROUTE) || (job == JOB_PARENT)) && !walk.node_group &&
                                !build_seq_result.routes && (build_seq_result.pointers == 2'd1);
-  assign commit_seq_child_keep = collapse_check_q && child_rsp_valid && child_cover_after.valid;
+  assign commit_seq_child_keep = collapse_check_q && child_rsp_valid && child_cover_after.route.valid;
   assign commit_seq_child_done = (!child_read_q && child_ram_ready) || child_rsp_valid;
 
   always_comb begin
@@ -279,7 +284,7 @@ module chn_lpm6_merge_commit
           if (commit_seq_collapse) begin
             collapse_check_q <= 1'b1;
             child_leaf_q     <= build_seq_result.pointer_leaf;
-            child_cover_q    <= walk.node_cover.cover_route;
+            child_cover_q    <= m6_word_cover(walk.node_cover);
             commit_target_q  <= job == JOB_PARENT;
           end
         end
@@ -316,7 +321,7 @@ module chn_lpm6_merge_commit
                   ) >= walk.range_low) && (m6_path_byte(
                       path[0].cover_word, walk.route_stage
                   ) <= walk.range_high)) begin
-                child_cover_q <= walk.cover_route;
+                child_cover_q <= '{mark: '0, route: walk.cover_route};
               end else begin
                 child_cover_q <= '0;
               end
@@ -335,7 +340,7 @@ module chn_lpm6_merge_commit
         end
 
         SEQ_CHILD_WAIT: begin
-          if (collapse_check_q && child_rsp_valid && child_cover_match) begin
+          if (collapse_check_q && child_rsp_valid && child_present) begin
             present_q <= 1'b1;
           end
           if (commit_seq_child_keep) begin

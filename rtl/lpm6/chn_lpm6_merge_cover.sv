@@ -12,11 +12,9 @@ module chn_lpm6_merge_cover
     input logic rst_n,
 
     // Rule of the running entry
-    input logic                     seq_cover_delete,
-    input logic      [L6_LEN_W-1:0] seq_cover_len,
-    input l6_route_t                seq_cover_route,
-    input logic                     seq_cover_start,
-    input logic                     token_cover_commit_ok,
+    input m6_build_cfg_t seq_cover_cfg,
+    input logic          seq_cover_start,
+    input logic          token_cover_commit_ok,
 
     // Pointers in range from the builder
     input logic     build_cover_push_valid,
@@ -112,25 +110,18 @@ module chn_lpm6_merge_cover
   logic                             room;
   l6_cover_word_t                   read_word;
   l6_cover_word_t                   rule_word;
-  logic                             rule_match;
+  l6_leaf_t                         read_leaf;
+  logic                             rule_present;
 
-  assign ram        = ram_q;
-  assign room       = ramq_cover_count[ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
-  assign read_word  = l6_cover_word_t'(ram_merge_rsp[ram].rdata[L6_COVER_W-1:0]);
-  assign item_pop   = (state_q == ST_IDLE) && running_q && item_valid;
+  assign ram          = ram_q;
+  assign room         = ramq_cover_count[ram] < M6_QUEUE_COUNT_W'(M6_QUEUE_DEPTH);
+  assign read_word    = l6_cover_word_t'(ram_merge_rsp[ram].rdata[L6_COVER_W-1:0]);
+  assign item_pop     = (state_q == ST_IDLE) && running_q && item_valid;
 
-  assign rule_match = read_word.cover_route.valid && (read_word.cover_route.len == seq_cover_len);
-
-  always_comb begin
-    rule_word = read_word;
-    if (seq_cover_delete) begin
-      if (rule_match) begin
-        rule_word.cover_route = seq_cover_route;
-      end
-    end else if (!read_word.cover_route.valid || (read_word.cover_route.len <= seq_cover_len)) begin
-      rule_word.cover_route = seq_cover_route;
-    end
-  end
+  // The builder's leaf rule, on the cover as a leaf
+  assign read_leaf    = m6_cover_leaf(m6_word_cover(read_word));
+  assign rule_present = m6_mark_rule::present(seq_cover_cfg, read_leaf);
+  assign rule_word    = m6_cover_word(read_word.path, m6_leaf_cover(m6_mark_rule::apply(seq_cover_cfg, read_leaf)));
 
   always_comb begin
     cover_ramq_push_valid = 1'b0;
@@ -175,7 +166,7 @@ module chn_lpm6_merge_cover
         ST_WAIT: begin
           if (ram_merge_rsp[ram].valid) begin
             word_q <= rule_word;
-            if (rule_match) begin
+            if (rule_present) begin
               cover_seq_present <= 1'b1;
             end
             state_q <= (rule_word != read_word) ? ST_WRITE : ST_IDLE;

@@ -15,7 +15,7 @@ package chn_lpm6_merge_pkg;
   localparam int unsigned M6_QUEUE_DEPTH = 2;
   localparam int unsigned M6_QUEUE_COUNT_W = $clog2(M6_QUEUE_DEPTH + 1);
   localparam int unsigned M6_COVER_DEPTH = 256;
-  localparam int unsigned M6_LEAF_WORD_W = L6_LEAF_W * L6_LEAVES_PER_WORD;  // 96
+  localparam int unsigned M6_LEAF_WORD_W = L6_LEAF_W * L6_LEAVES_PER_WORD;  // 128
   localparam int unsigned M6_PATH_DEPTH = 3;
 
   // Cycles after a token grant until it has passed the default route RAM
@@ -120,6 +120,7 @@ package chn_lpm6_merge_pkg;
     logic parent_index;
     logic [L6_STAGE_W-1:0] route_stage;
     l6_route_t cover_route;
+    m6_build_cfg_t rule_cfg;
     logic [HEAD_W-1:0] range_low;
     logic [HEAD_W-1:0] range_high;
     m6_path_node_t [M6_PATH_DEPTH-1:0] path;
@@ -189,11 +190,38 @@ package chn_lpm6_merge_pkg;
       .ROUTE_LEN_W(L6_LEN_W)
   ) m6_codec;
 
-  typedef leaf_rule#(
-      .LEAF_T     (l6_leaf_t),
-      .CFG_T      (m6_build_cfg_t),
-      .ROUTE_LEN_W(L6_LEN_W)
-  ) m6_rule;
+  // Covers as leaves and back, with their marks
+  function automatic l6_leaf_t m6_cover_leaf(input l6_cover_t chunk_cover);
+    l6_leaf_t leaf;
+    leaf      = '0;
+    leaf.kind = chunk_cover.route.valid ? LEAF_ROUTE : LEAF_EMPTY;
+    if (chunk_cover.route.valid) begin
+      leaf.data = l6_route_data_t'{mark: chunk_cover.mark, len: chunk_cover.route.len, nh: chunk_cover.route.nh};
+    end
+    return leaf;
+  endfunction
+
+  function automatic l6_cover_t m6_leaf_cover(input l6_leaf_t leaf);
+    l6_route_data_t data;
+    l6_cover_t      chunk_cover;
+    data = l6_route_data_t'(leaf.data);
+    chunk_cover = '0;
+    if (leaf.kind == LEAF_ROUTE) begin
+      chunk_cover.mark  = data.mark;
+      chunk_cover.route = '{valid: 1'b1, len: data.len, nh: data.nh};
+    end
+    return chunk_cover;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic l6_cover_t m6_word_cover(input l6_cover_word_t word);
+    return '{mark: word.cover_mark, route: word.cover_route};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic l6_cover_word_t m6_cover_word(input logic [L6_PATH_W-1:0] path, input l6_cover_t chunk_cover);
+    return '{path: path, cover_mark: chunk_cover.mark, cover_route: chunk_cover.route};
+  endfunction
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic l6_pointer_t m6_leaf_pointer(input l6_leaf_t leaf);
@@ -281,5 +309,102 @@ package chn_lpm6_merge_pkg;
     cfg.level_top     = m6_level_top(stage);
     return cfg;
   endfunction
+
+  // ===========================================================================
+  // Route marks
+  // ===========================================================================
+
+  typedef logic [L6_MARK_LENS-1:0] m6_lens_t;
+
+  // A mark tracks the lengths of its stage from base to the stage's longest
+  // length less one: 10 to 15 in a group, 8k+1 to 8k+7 at chunk stage k
+  function automatic logic [L6_LEN_W-1:0] m6_mark_base(input logic [L6_LEN_W-1:0] level_top);
+    return (level_top == L6_LEN_W'(16)) ? L6_LEN_W'(10) : level_top - L6_LEN_W'(7);
+  endfunction
+
+  function automatic m6_lens_t m6_mark_bit(input logic [L6_LEN_W-1:0] level_top, input logic [L6_LEN_W-1:0] len);
+    m6_lens_t lens;
+    for (int unsigned j = 0; j < L6_MARK_LENS; j++) begin
+      lens[j] = (len == m6_mark_base(level_top) + L6_LEN_W'(j)) && (len < level_top);
+    end
+    return lens;
+  endfunction
+
+  // Tracked lengths shorter than len
+  function automatic m6_lens_t m6_mark_below(input logic [L6_LEN_W-1:0] level_top, input logic [L6_LEN_W-1:0] len);
+    m6_lens_t lens;
+    for (int unsigned j = 0; j < L6_MARK_LENS; j++) begin
+      lens[j] = ((m6_mark_base(level_top) + L6_LEN_W'(j)) < len) &&
+          ((m6_mark_base(level_top) + L6_LEN_W'(j)) < level_top);
+    end
+    return lens;
+  endfunction
+
+  // Which leaves an entry replaces, as in the IPv4 engine
+  typedef leaf_rule#(
+      .LEAF_T     (l6_leaf_t),
+      .CFG_T      (m6_build_cfg_t),
+      .ROUTE_LEN_W(L6_LEN_W)
+  ) m6_route_rule;
+
+  // Leaf rule of the builder and the cover rewrite, which takes a cover as a
+  // route or empty leaf: the replacement of m6_route_rule with the marks set.
+  // A route is present where a leaf or cover in range holds it merged, or
+  // holds a longer route that it encloses.
+  // verilator lint_off DECLFILENAME
+  // verilator lint_off UNUSEDSIGNAL
+  virtual class m6_mark_rule;
+    static function automatic l6_leaf_t apply(input m6_build_cfg_t cfg, input l6_leaf_t old_leaf);
+      l6_leaf_t       new_leaf;
+      l6_route_data_t old_route;
+      l6_route_data_t new_route;
+      m6_lens_t       route_bit;
+      m6_lens_t       fallback_bit;
+      logic           old_is_route;
+
+      new_leaf     = m6_route_rule::apply(cfg, old_leaf);
+      old_route    = l6_route_data_t'(old_leaf.data);
+      new_route    = l6_route_data_t'(new_leaf.data);
+      route_bit    = m6_mark_bit(cfg.level_top, cfg.route_len);
+      fallback_bit = m6_mark_bit(cfg.level_top, new_route.len);
+      old_is_route = old_leaf.kind == LEAF_ROUTE;
+
+      if (old_is_route && (old_route.len > cfg.route_len)) begin
+        // Longer routes in range gain or lose the route's bit
+        if (cfg.op == BUILD_ADD) begin
+          new_route.mark.enclosing = old_route.mark.enclosing | route_bit;
+        end else if (cfg.op == BUILD_DELETE) begin
+          new_route.mark.enclosing = old_route.mark.enclosing & ~route_bit;
+        end
+      end else if (old_is_route && (cfg.op == BUILD_ADD)) begin
+        // The added route encloses what it replaces, and the replaced route once merged
+        new_route.mark.enclosing = old_route.mark.enclosing;
+        if ((old_route.len < cfg.route_len) && !old_route.mark.provisional) begin
+          new_route.mark.enclosing = old_route.mark.enclosing | m6_mark_bit(cfg.level_top, old_route.len);
+        end
+      end else if (old_is_route && (cfg.op == BUILD_DELETE) && (old_route.len == cfg.route_len)) begin
+        // A fallback that the deleted route's mark lacks is not merged yet
+        new_route.mark.enclosing   = old_route.mark.enclosing & m6_mark_below(cfg.level_top, new_route.len);
+        new_route.mark.provisional = (fallback_bit != '0) && ((old_route.mark.enclosing & fallback_bit) == '0);
+      end
+
+      if (new_leaf.kind == LEAF_ROUTE) begin
+        new_leaf.data = new_route;
+      end
+      return new_leaf;
+    endfunction
+
+    static function automatic logic present(input m6_build_cfg_t cfg, input l6_leaf_t old_leaf);
+      l6_route_data_t old_route;
+      logic           enclosed;
+      old_route = l6_route_data_t'(old_leaf.data);
+      enclosed  = ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE)) && (old_leaf.kind == LEAF_ROUTE) &&
+                  (old_route.len > cfg.route_len) &&
+                  ((old_route.mark.enclosing & m6_mark_bit(cfg.level_top, cfg.route_len)) != '0);
+      return (m6_route_rule::present(cfg, old_leaf) && !old_route.mark.provisional) || enclosed;
+    endfunction
+  endclass
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on DECLFILENAME
 
 endpackage

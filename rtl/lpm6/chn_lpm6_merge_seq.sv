@@ -48,12 +48,11 @@ module chn_lpm6_merge_seq
     input logic       commit_seq_reloc_pending,
 
     // Store, reserve return and cover rewrite
-    input  logic      store_seq_done,
-    input  l6_leaf_t  store_seq_pointer,
-    input  logic      reloc_seq_done,
-    output logic      seq_cover_delete,
-    output l6_route_t seq_cover_route,
-    input  logic      cover_seq_busy
+    input  logic          store_seq_done,
+    input  l6_leaf_t      store_seq_pointer,
+    input  logic          reloc_seq_done,
+    output m6_build_cfg_t seq_cover_cfg,
+    input  logic          cover_seq_busy
 );
 
   // ===========================================================================
@@ -115,8 +114,7 @@ module chn_lpm6_merge_seq
       .entry_cfg_new    (cfg_new)
   );
 
-  assign seq_cover_delete = entry.del;
-  assign seq_cover_route  = entry_cover_route;
+  assign seq_cover_cfg = cfg_route;
 
   // ===========================================================================
   // Node geometry and decode
@@ -268,6 +266,16 @@ module chn_lpm6_merge_seq
   assign step_pointer = m6_leaf_pointer(step_leaf);
   assign leaf_rsp_valid = rams_ready && ram_merge_rsp[leaf_ram].valid;
 
+  // Covers that move with a node: the cover of the node read last, the cover
+  // of the deepest node on the walk, and the path of a new route node
+  l6_cover_t                 node_cover;
+  l6_cover_t                 path_cover;
+  logic      [L6_PATH_W-1:0] route_path;
+
+  assign node_cover = m6_word_cover(node_cover_q);
+  assign path_cover = m6_word_cover(path_q[0].cover_word);
+  assign route_path = m6_path(entry.prefix, route_stage);
+
   assign seq_build_load_valid = (state_q == SEQ_SEGMENT) && (rsp_count_q != push_count_q) && leaf_rsp_valid;
   assign seq_build_load_addr = BUF_ADDR_W'(rsp_count_q);
   assign seq_build_load_data = ram_merge_rsp[leaf_ram].rdata[M6_LEAF_WORD_W-1:0];
@@ -286,6 +294,7 @@ module chn_lpm6_merge_seq
     seq_commit_walk.parent_index = parent_index_q;
     seq_commit_walk.route_stage  = route_stage;
     seq_commit_walk.cover_route  = entry_cover_route;
+    seq_commit_walk.rule_cfg     = cfg_route;
     seq_commit_walk.range_low    = range_low;
     seq_commit_walk.range_high   = range_high;
     seq_commit_walk.path         = path_q;
@@ -435,11 +444,10 @@ module chn_lpm6_merge_seq
                 cfg_q.set_position[0] <= m6_path_byte(node_cover_q, route_stage);
                 cfg_q.set_leaf[0]     <= path_q[1].leaf_word[path_q[1].leaf_lane];
               end
-              new_cover_q.path        <= m6_path(entry.prefix, route_stage);
-              new_cover_q.cover_route <= path_differs ? '0 : node_cover_q.cover_route;
-              node_stage_q            <= route_stage;
-              node_empty_q            <= 1'b1;
-              state_q                 <= SEQ_BUILD;
+              new_cover_q  <= m6_cover_word(route_path, path_differs ? '0 : node_cover);
+              node_stage_q <= route_stage;
+              node_empty_q <= 1'b1;
+              state_q      <= SEQ_BUILD;
             end
           end else if (node_stage_q == route_stage) begin
             job_q   <= JOB_ROUTE;
@@ -490,14 +498,13 @@ module chn_lpm6_merge_seq
             state_q <= SEQ_FINISH;
           end else begin
             // New route node below a route or empty leaf
-            case_q                  <= CASE_NEW;
-            job_q                   <= JOB_NEW;
-            cfg_q                   <= cfg_new;
-            new_cover_q.path        <= m6_path(entry.prefix, route_stage);
-            new_cover_q.cover_route <= m6_codec::to_route(step_leaf);
-            node_stage_q            <= route_stage;
-            node_empty_q            <= 1'b1;
-            state_q                 <= SEQ_BUILD;
+            case_q       <= CASE_NEW;
+            job_q        <= JOB_NEW;
+            cfg_q        <= cfg_new;
+            new_cover_q  <= m6_cover_word(route_path, m6_leaf_cover(step_leaf));
+            node_stage_q <= route_stage;
+            node_empty_q <= 1'b1;
+            state_q      <= SEQ_BUILD;
           end
         end
 
@@ -545,7 +552,7 @@ module chn_lpm6_merge_seq
             cfg_q                 <= m6_cfg_node(path_q[1].stage);
             cfg_q.set_valid       <= 2'b01;
             cfg_q.set_position[0] <= m6_position(entry.prefix, path_q[1].stage);
-            cfg_q.set_leaf[0]     <= m6_codec::to_leaf(node_cover_q.cover_route);
+            cfg_q.set_leaf[0]     <= m6_cover_leaf(node_cover);
             node_stage_q          <= path_q[1].stage;
             node_addr_q           <= path_q[1].addr;
             node_dense_q          <= path_q[1].dense;
@@ -588,19 +595,18 @@ module chn_lpm6_merge_seq
               state_q               <= SEQ_HEADER_READ;
             end else if ((job_q == JOB_NEW) && (case_q == CASE_BRANCH)) begin
               // Branch node where the paths part, over the child and the new node
-              job_q                   <= JOB_BRANCH;
-              cfg_q                   <= m6_cfg_node(branch_stage_q);
-              cfg_q.empty_node        <= 1'b1;
-              cfg_q.set_valid         <= 2'b11;
-              cfg_q.set_position[0]   <= m6_path_byte(path_q[0].cover_word, branch_stage_q);
-              cfg_q.set_leaf[0]       <= path_q[1].leaf_word[path_q[1].leaf_lane];
-              cfg_q.set_position[1]   <= m6_position(entry.prefix, branch_stage_q);
-              cfg_q.set_leaf[1]       <= store_seq_pointer;
-              new_cover_q.path        <= m6_path(entry.prefix, branch_stage_q);
-              new_cover_q.cover_route <= path_q[0].cover_word.cover_route;
-              node_stage_q            <= branch_stage_q;
-              node_empty_q            <= 1'b1;
-              state_q                 <= SEQ_BUILD;
+              job_q                 <= JOB_BRANCH;
+              cfg_q                 <= m6_cfg_node(branch_stage_q);
+              cfg_q.empty_node      <= 1'b1;
+              cfg_q.set_valid       <= 2'b11;
+              cfg_q.set_position[0] <= m6_path_byte(path_q[0].cover_word, branch_stage_q);
+              cfg_q.set_leaf[0]     <= path_q[1].leaf_word[path_q[1].leaf_lane];
+              cfg_q.set_position[1] <= m6_position(entry.prefix, branch_stage_q);
+              cfg_q.set_leaf[1]     <= store_seq_pointer;
+              new_cover_q           <= m6_cover_word(m6_path(entry.prefix, branch_stage_q), path_cover);
+              node_stage_q          <= branch_stage_q;
+              node_empty_q          <= 1'b1;
+              state_q               <= SEQ_BUILD;
             end else begin
               // Pointer rewritten in place
               state_q <= SEQ_CHILD_WAIT;

@@ -30,10 +30,11 @@ package chn_lpm6_pkg;
   localparam int unsigned L6_FIRST_CHUNK = 2;
   localparam int unsigned L6_PATH_W = 120;
 
-  localparam int unsigned L6_LEAF_DATA_W = 22;
-  localparam int unsigned L6_LEAF_W = 24;
+  localparam int unsigned L6_LEAF_DATA_W = 30;
+  localparam int unsigned L6_LEAF_W = 32;
   localparam int unsigned L6_LEAVES_PER_WORD = 4;
-  localparam int unsigned L6_RAM_DATA_W = 144;
+  localparam int unsigned L6_MARK_LENS = 7;
+  localparam int unsigned L6_RAM_DATA_W = 151;
 
   localparam int unsigned L6_CMD_BEATS = 2;
   localparam int unsigned L6_WEIGHT_W = 8;
@@ -156,31 +157,52 @@ package chn_lpm6_pkg;
 
   localparam int unsigned L6_ROUTE_W = $bits(l6_route_t);  // 23
 
-  // Route leaf data is {len, nh}; pointer leaf data is {stage, 2'b0, addr}
+  // Route mark: the shorter routes of the holding stage that are merged and
+  // enclose the route, one bit a length, and whether a delete wrote the route
+  // as its fallback before the route itself was merged
+  typedef struct packed {
+    logic                    provisional;
+    logic [L6_MARK_LENS-1:0] enclosing;
+  } l6_mark_t;
+
+  // Route leaf data is {mark, len, nh}, pointer leaf data {stage, 10'b0, addr}
   typedef struct packed {
     leaf_type_e                kind;
     logic [L6_LEAF_DATA_W-1:0] data;
   } l6_leaf_t;
 
   typedef struct packed {
-    logic [L6_STAGE_W-1:0]  stage;
-    logic [1:0]             reserved;
-    logic [POOL_ADDR_W-1:0] addr;
+    l6_mark_t            mark;
+    logic [L6_LEN_W-1:0] len;
+    logic [NH_W-1:0]     nh;
+  } l6_route_data_t;
+
+  typedef struct packed {
+    logic [L6_STAGE_W-1:0]                            stage;
+    logic [L6_LEAF_DATA_W-L6_STAGE_W-POOL_ADDR_W-1:0] reserved;
+    logic [POOL_ADDR_W-1:0]                           addr;
   } l6_pointer_t;
 
   typedef l6_leaf_t [L6_LEAVES_PER_WORD-1:0] l6_leaf_word_t;
+
+  // Cover of a chunk, the route in its low bits as the lookup reads it
+  typedef struct packed {
+    l6_mark_t  mark;
+    l6_route_t route;
+  } l6_cover_t;
 
   // Cover RAM word of a chunk at stage k: the path holds addr[127:128-8k]
   // left-aligned in addr[127:8], with the bits below the path zero
   typedef struct packed {
     logic [L6_PATH_W-1:0] path;
+    l6_mark_t             cover_mark;
     l6_route_t            cover_route;
   } l6_cover_word_t;
 
-  localparam int unsigned L6_COVER_W = $bits(l6_cover_word_t);  // 143
+  localparam int unsigned L6_COVER_W = $bits(l6_cover_word_t);  // 151
 
   function automatic int unsigned l6_cover_width(input int unsigned stage);
-    return L6_ROUTE_W + 8 * stage;
+    return $bits(l6_cover_t) + 8 * stage;
   endfunction
 
   // ===========================================================================

@@ -239,6 +239,7 @@ module chn_lpm6_top
         .PATH_W     (L6_PATH_W),
         .level_t    (l6_level_t),
         .route_t    (l6_route_t),
+        .cover_t    (l6_cover_t),
         .leaf_t     (l6_leaf_t),
         .ram_req_t  (l6_ram_req_t),
         .ram_rsp_t  (l6_ram_rsp_t)

@@ -10,5 +10,6 @@ rtl/lpm6/chn_lpm6_merge_store.sv
 rtl/lpm6/chn_lpm6_merge_reloc.sv
 rtl/lpm6/chn_lpm6_merge_node.sv
 rtl/lpm6/chn_lpm6_merge_commit.sv
+rtl/lpm6/chn_lpm6_merge_long.sv
 rtl/lpm6/chn_lpm6_merge_seq.sv
 rtl/lpm6/chn_lpm6_merge.sv

@@ -104,6 +104,7 @@ module tb;
         .PATH_W     (L6_PATH_W),
         .level_t    (l6_level_t),
         .route_t    (l6_route_t),
+        .cover_t    (l6_cover_t),
         .leaf_t     (l6_leaf_t),
         .ram_req_t  (l6_ram_req_t),
         .ram_rsp_t  (l6_ram_rsp_t)
@@ -355,6 +356,7 @@ module tb;
     end
 
     cover_word.path        = path_addr[L6_ADDR_W-1-:L6_PATH_W];
+    cover_word.cover_mark  = '0;
     cover_word.cover_route = parent_route;
     queue_write(l6_ram_cover(stage), base, L6_RAM_DATA_W'(cover_word));
     return pointer_leaf(dense, stage, base);

@@ -876,7 +876,7 @@ module tb;
     end
     if ((dut.u_seq.state_q.name() == "SEQ_CHILD_WAIT") && dut.u_commit.collapse_check_q &&
         dut.ram_merge_rsp[dut.u_commit.child_cover_ram].valid) begin
-      if (dut.u_commit.child_cover_after.valid) seen_kept++;
+      if (dut.u_commit.child_cover_after.route.valid) seen_kept++;
       else seen_collapse++;
     end
     if (dut.cover_ramq_push_valid && dut.cover_ramq_push.write) seen_covers++;
