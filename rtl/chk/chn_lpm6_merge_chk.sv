@@ -75,7 +75,24 @@ module chn_lpm6_merge_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic                              commit_collapse,
     input logic                              reloc_move_start,
-    input logic                              reloc_move_chunk
+    input logic                              reloc_move_chunk,
+
+    // Route marks: the builder's rule and join stages, the cover rewrite's
+    // rule, and the count pulse of the running entry
+    // verilator lint_off UNUSEDSIGNAL
+    input m6_build_cfg_t   build_cfg,
+    input logic            build_rule_valid,
+    input l6_leaf_t        build_old_leaf,
+    input l6_leaf_t        build_rule_leaf,
+    input logic            build_write_valid,
+    input l6_leaf_t        build_write_leaf,
+    input m6_build_cfg_t   cover_cfg,
+    input logic            cover_rule_valid,
+    input l6_leaf_t        cover_old_leaf,
+    input l6_cover_word_t  cover_rule_word,
+    input l6_delta_route_t entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic            merge_regs_route_valid
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -254,6 +271,97 @@ module chn_lpm6_merge_chk
                    merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
       merge_alloc_req
   ));
+
+  // ===========================================================================
+  // Route marks
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+
+  // A mark names only tracked lengths shorter than its own route
+  function automatic logic mark_fits(input logic [L6_LEN_W-1:0] level_top, input l6_leaf_t leaf);
+    l6_route_data_t data;
+    data = l6_route_data_t'(leaf.data);
+    return (leaf.kind != LEAF_ROUTE) || ((data.mark.enclosing & ~m6_mark_below(level_top, data.len)) == '0);
+  endfunction
+
+  // A provisional route is kept from the old leaf, or is the fallback of a
+  // delete at a tracked length
+  function automatic logic provisional_fits(input m6_build_cfg_t cfg, input l6_leaf_t old_leaf,
+                                            input l6_leaf_t new_leaf);
+    l6_route_data_t old_data;
+    l6_route_data_t new_data;
+    l6_route_data_t fallback;
+    logic           kept;
+    logic           written;
+    old_data = l6_route_data_t'(old_leaf.data);
+    new_data = l6_route_data_t'(new_leaf.data);
+    fallback = l6_route_data_t'(cfg.new_leaf.data);
+    kept     = (old_leaf.kind == LEAF_ROUTE) && old_data.mark.provisional && (old_data.len == new_data.len) &&
+               (old_data.nh == new_data.nh);
+    written  = (cfg.op == BUILD_DELETE) && (cfg.new_leaf.kind == LEAF_ROUTE) && (fallback.len == new_data.len) &&
+               (fallback.nh == new_data.nh) && (m6_mark_bit(cfg.level_top, new_data.len) != '0);
+    return (new_leaf.kind != LEAF_ROUTE) || !new_data.mark.provisional || kept || written;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  l6_leaf_t cover_rule_leaf;
+
+  assign cover_rule_leaf = m6_cover_leaf(m6_word_cover(cover_rule_word));
+
+  a_build_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n) build_rule_valid |-> provisional_fits(
+      build_cfg, build_old_leaf, build_rule_leaf
+  ));
+
+  a_build_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) build_write_valid |-> mark_fits(
+      build_cfg.level_top, build_write_leaf
+  ));
+
+  a_cover_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n) cover_rule_valid |-> provisional_fits(
+      cover_cfg, cover_old_leaf, cover_rule_leaf
+  ));
+
+  // A cover that the rule changes is a route of the entry's stage
+  a_cover_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cover_rule_valid && (cover_rule_leaf != cover_old_leaf) |->
+      mark_fits(
+      cover_cfg.level_top, cover_rule_leaf
+  ));
+
+  // Route node of a short entry reached by the walk, and a new route node built
+  logic short_entry;
+  logic route_node_q;
+  logic new_node_q;
+
+  assign short_entry = (entry.len != '0) && !l6_long_entry(entry.len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_node_q <= 1'b0;
+      new_node_q   <= 1'b0;
+    end else if (merge_delta_take) begin
+      route_node_q <= 1'b0;
+      new_node_q   <= 1'b0;
+    end else if (seq_state == SEQ_DECIDE) begin
+      route_node_q <= route_node_q || (seq_job == JOB_ROUTE);
+      new_node_q   <= new_node_q || (seq_job == JOB_NEW);
+    end
+  end
+
+  // A delete counts down only a route that its walk found a node for, and an
+  // add that builds the route's node anew always counts up
+  a_delete_count_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire && short_entry && entry.del && merge_regs_route_valid |-> route_node_q);
+
+  a_new_node_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire && short_entry && !entry.del && new_node_q |-> merge_regs_route_valid);
 
   // ===========================================================================
   // Cover points
