@@ -12,7 +12,7 @@ module chn_merge_build
     parameter type         PUSH_T      = logic          [POOL_ADDR_W-1:0],
     parameter int unsigned ROUTE_LEN_W = LEN_W,
     parameter int unsigned WORD_W      = LEAF_WORD_W,
-    // Leaf rule and present test, a leaf_rule of the engine's own types
+    // Leaf rule, present test and held routes, a leaf_rule of the engine's own types
     parameter type         RULE_T      = leaf_rule#(),
     // Path-compressed trie: two set positions, pointer results and a
     // registered join stage
@@ -224,7 +224,7 @@ module chn_merge_build
     // Route and pointer summary of the node
     always_comb begin
       result_next = result_join;
-      if (new_leaf_j.kind == LEAF_ROUTE) begin
+      if (RULE_T::holds(new_leaf_j)) begin
         result_next.routes = 1'b1;
       end
       if (new_pointer_j) begin
@@ -287,7 +287,7 @@ module chn_merge_build
     if (changed_j) begin
       result_join.changed = 1'b1;
     end
-    if (new_leaf_j.kind != LEAF_EMPTY) begin
+    if (RULE_T::holds(new_leaf_j) || new_pointer_j) begin
       result_join.occupied = 1'b1;
     end
     result_join.count = count_next;

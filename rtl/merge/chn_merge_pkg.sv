@@ -109,9 +109,10 @@ package chn_merge_pkg;
   endclass
   // verilator lint_on DECLFILENAME
 
-  // Leaf rule of an add or delete at a position in range, and whether the old
-  // leaf there shows the entry's route. An engine whose leaves carry more than
-  // {len, nh} hands the builder a class of its own with the same functions.
+  // Leaf rule of an add or delete at a position in range, whether the old
+  // leaf there shows the entry's route, and whether a leaf holds a route that
+  // keeps its node. An engine whose leaves carry more than {len, nh} hands the
+  // builder a class of its own with the same functions.
   // verilator lint_off DECLFILENAME
   virtual class leaf_rule #(
       parameter type         LEAF_T      = leaf_t,
@@ -143,6 +144,10 @@ package chn_merge_pkg;
     static function automatic logic present(input CFG_T cfg, input LEAF_T old_leaf);
       return ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE)) && (old_leaf.kind == LEAF_ROUTE) &&
              (old_leaf.data[NH_W+:ROUTE_LEN_W] == cfg.route_len);
+    endfunction
+
+    static function automatic logic holds(input LEAF_T leaf);
+      return leaf.kind == LEAF_ROUTE;
     endfunction
     // verilator lint_on UNUSEDSIGNAL
   endclass
