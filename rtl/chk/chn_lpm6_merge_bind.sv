@@ -63,16 +63,13 @@ bind chn_lpm6_merge chn_lpm6_merge_chk u_lpm6_merge_chk (
     .commit_collapse(commit_seq_collapse),
     .reloc_move_start(u_reloc.state_q == u_reloc.ST_ALLOC),
     .reloc_move_chunk(u_reloc.move_q == u_reloc.MOVE_CHUNK),
-    .build_cfg(seq_build_cfg),
-    .build_rule_valid(u_build.stream_valid_c && u_build.in_range_c),
-    .build_old_leaf(u_build.old_leaf_c),
-    .build_rule_leaf(u_build.rule_leaf_c),
-    .build_write_valid(u_build.stream_valid_j),
-    .build_write_leaf(u_build.new_leaf_j),
-    .cover_cfg(seq_cover_cfg),
-    .cover_rule_valid(u_cover.state_q == u_cover.ST_WAIT && ram_merge_rsp[u_cover.ram].valid),
-    .cover_old_leaf(u_cover.read_leaf),
-    .cover_rule_word(u_cover.rule_word),
+    .rule_cfg({seq_cover_cfg, seq_build_cfg}),
+    .rule_valid({
+      u_cover.state_q == u_cover.ST_WAIT && ram_merge_rsp[u_cover.ram].valid,
+      u_build.stream_valid_c && u_build.in_range_c
+    }),
+    .rule_old_leaf({u_cover.read_leaf, u_build.old_leaf_c}),
+    .rule_new_leaf({u_cover.rule_leaf, u_build.rule_leaf_c}),
     .entry(entry_q),
     .merge_regs_route_valid(merge_regs_route_valid)
 );

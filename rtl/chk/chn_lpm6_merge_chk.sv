@@ -77,22 +77,16 @@ module chn_lpm6_merge_chk
     input logic                              reloc_move_start,
     input logic                              reloc_move_chunk,
 
-    // Route marks: the builder's rule and join stages, the cover rewrite's
-    // rule, and the count pulse of the running entry
+    // Route marks: the rule of the builder (0) and of the cover rewrite (1),
+    // and the count pulse of the running entry
     // verilator lint_off UNUSEDSIGNAL
-    input m6_build_cfg_t   build_cfg,
-    input logic            build_rule_valid,
-    input l6_leaf_t        build_old_leaf,
-    input l6_leaf_t        build_rule_leaf,
-    input logic            build_write_valid,
-    input l6_leaf_t        build_write_leaf,
-    input m6_build_cfg_t   cover_cfg,
-    input logic            cover_rule_valid,
-    input l6_leaf_t        cover_old_leaf,
-    input l6_cover_word_t  cover_rule_word,
-    input l6_delta_route_t entry,
+    input m6_build_cfg_t   [1:0] rule_cfg,
+    input logic            [1:0] rule_valid,
+    input l6_leaf_t        [1:0] rule_old_leaf,
+    input l6_leaf_t        [1:0] rule_new_leaf,
+    input l6_delta_route_t       entry,
     // verilator lint_on UNUSEDSIGNAL
-    input logic            merge_regs_route_valid
+    input logic                  merge_regs_route_valid
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -278,11 +272,20 @@ module chn_lpm6_merge_chk
 
   // verilator lint_off UNUSEDSIGNAL
 
-  // A mark names only tracked lengths shorter than its own route
+  // A mark names only lengths tracked in its stage (six in a group, seven in a
+  // chunk), never the leaf's own, and an empty leaf carries nothing but them
   function automatic logic mark_fits(input logic [L6_LEN_W-1:0] level_top, input l6_leaf_t leaf);
     l6_route_data_t data;
-    data = l6_route_data_t'(leaf.data);
-    return (leaf.kind != LEAF_ROUTE) || ((data.mark.enclosing & ~m6_mark_below(level_top, data.len)) == '0);
+    logic           tracked;
+    logic           own;
+    data    = l6_route_data_t'(leaf.data);
+    tracked = (level_top != L6_LEN_W'(16)) || !data.mark.enclosing[L6_MARK_LENS-1];
+    own     = (data.mark.enclosing & m6_mark_bit(level_top, data.len)) != '0;
+    case (leaf.kind)
+      LEAF_ROUTE: return tracked && !own;
+      LEAF_EMPTY: return tracked && !data.mark.provisional && (data.len == '0) && (data.nh == '0);
+      default:    return 1'b1;
+    endcase
   endfunction
 
   // A provisional route is kept from the old leaf, or is the fallback of a
@@ -306,32 +309,32 @@ module chn_lpm6_merge_chk
 
   // verilator lint_on UNUSEDSIGNAL
 
-  l6_leaf_t cover_rule_leaf;
+  for (genvar rule = 0; rule < 2; rule++) begin : g_rule
+    a_rule_provisional :
+    assert property (@(posedge clk) disable iff (!rst_n) rule_valid[rule] |-> provisional_fits(
+        rule_cfg[rule], rule_old_leaf[rule], rule_new_leaf[rule]
+    ));
 
-  assign cover_rule_leaf = m6_cover_leaf(m6_word_cover(cover_rule_word));
+    a_rule_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) rule_valid[rule] |-> mark_fits(
+        rule_cfg[rule].level_top, rule_new_leaf[rule]
+    ));
+  end
 
-  a_build_provisional :
-  assert property (@(posedge clk) disable iff (!rst_n) build_rule_valid |-> provisional_fits(
-      build_cfg, build_old_leaf, build_rule_leaf
-  ));
+  // A cover below the route node holds a route of the node's stage or none,
+  // so the rewrite never reads the cover that a collapse has just moved
+  // verilator lint_off UNUSEDSIGNAL
+  l6_route_data_t cover_old_route;
+  // verilator lint_on UNUSEDSIGNAL
 
-  a_build_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) build_write_valid |-> mark_fits(
-      build_cfg.level_top, build_write_leaf
-  ));
+  assign cover_old_route = l6_route_data_t'(rule_old_leaf[1].data);
 
-  a_cover_provisional :
-  assert property (@(posedge clk) disable iff (!rst_n) cover_rule_valid |-> provisional_fits(
-      cover_cfg, cover_old_leaf, cover_rule_leaf
-  ));
-
-  // A cover that the rule changes is a route of the entry's stage
-  a_cover_mark :
+  a_cover_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cover_rule_valid && (cover_rule_leaf != cover_old_leaf) |->
-      mark_fits(
-      cover_cfg.level_top, cover_rule_leaf
-  ));
+                   rule_valid[1] && (rule_old_leaf[1].kind == LEAF_ROUTE) |->
+      m6_level_top(
+      l6_stage_of_len(cover_old_route.len)
+  ) == rule_cfg[1].level_top);
 
   // Route node of a short entry reached by the walk, and a new route node built
   logic short_entry;

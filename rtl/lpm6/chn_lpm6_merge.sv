@@ -150,6 +150,7 @@ module chn_lpm6_merge
   logic                                                         store_alloc_free_valid;
   l6_free_req_t                                                 store_alloc_free;
   logic                                                         seq_cover_start;
+  logic                                                         seq_cover_drop;
   m6_build_cfg_t                                                seq_cover_cfg;
   logic                                                         cover_seq_busy;
   logic                                                         cover_seq_present;
@@ -477,6 +478,7 @@ module chn_lpm6_merge
       .seq_reloc_rec              (seq_reloc_rec),
       .reloc_seq_done             (reloc_seq_done),
       .seq_cover_start            (seq_cover_start),
+      .seq_cover_drop             (seq_cover_drop),
       .cover_seq_present          (cover_seq_present),
       .seq_intake_present         (seq_intake_present)
   );
@@ -581,6 +583,7 @@ module chn_lpm6_merge
       .rst_n                 (rst_n),
       .seq_cover_cfg         (seq_cover_cfg),
       .seq_cover_start       (seq_cover_start),
+      .seq_cover_drop        (seq_cover_drop),
       .token_cover_commit_ok (token_commit_ok),
       .build_cover_push_valid(build_cover_push_valid),
       .build_cover_push_leaf (build_cover_push_leaf),

@@ -48,6 +48,7 @@ module chn_lpm6_merge_commit
 
     // Cover rewrite and intake
     output logic seq_cover_start,
+    output logic seq_cover_drop,
     input  logic cover_seq_present,
     output logic seq_intake_present
 );
@@ -69,6 +70,7 @@ module chn_lpm6_merge_commit
   // Route found, covers run and reserve return of the step
   logic          present_q;
   logic          covers_run_q;
+  logic          collapsed_q;
   m6_reloc_t     reloc_rec_q;
   logic          reloc_done_q;
 
@@ -145,6 +147,7 @@ module chn_lpm6_merge_commit
   // shows the route
   l6_leaf_t  child_rsp_leaf;
   l6_leaf_t  child_rule_leaf;
+  l6_leaf_t  child_after_leaf;
   // verilator lint_off UNUSEDSIGNAL
   l6_cover_t child_cover_after;
   // verilator lint_on UNUSEDSIGNAL
@@ -155,13 +158,14 @@ module chn_lpm6_merge_commit
   assign child_rule_leaf = m6_mark_rule::apply(walk.rule_cfg, child_rsp_leaf);
   assign child_in_range = (job == JOB_ROUTE) && build_seq_result.pointer_in_range;
   assign child_present = child_in_range && m6_mark_rule::present(walk.rule_cfg, child_rsp_leaf);
-  assign child_cover_after = child_in_range ? m6_leaf_cover(child_rule_leaf) : m6_word_cover(child_rsp_word);
+  assign child_after_leaf = child_in_range ? child_rule_leaf : child_rsp_leaf;
+  assign child_cover_after = m6_leaf_cover(child_after_leaf);
 
   // A node with one pointer and no route leaf still holds a route if its
-  // child's cover is valid, so that cover is read first
+  // child's cover is valid or names one, so that cover is read first
   assign commit_seq_collapse = entry.del && ((job == JOB_ROUTE) || (job == JOB_PARENT)) && !walk.node_group &&
                                !build_seq_result.routes && (build_seq_result.pointers == 2'd1);
-  assign commit_seq_child_keep = collapse_check_q && child_rsp_valid && child_cover_after.route.valid;
+  assign commit_seq_child_keep = collapse_check_q && child_rsp_valid && m6_mark_rule::holds(child_after_leaf);
   assign commit_seq_child_done = (!child_read_q && child_ram_ready) || child_rsp_valid;
 
   always_comb begin
@@ -179,6 +183,10 @@ module chn_lpm6_merge_commit
   assign seq_store_step = state == SEQ_GROUP;
   assign seq_store_cmd = store_cmd_q;
   assign seq_cover_start = state == SEQ_COVERS;
+
+  // The child of a collapsed node has its parent's cover by then, and the
+  // collapse check applied the rule to its own, so the rewrite skips it
+  assign seq_cover_drop = collapsed_q;
 
   // A step that placed a block in a reserve page returns the page before it ends
   assign commit_seq_reloc_pending = (reloc_rec_q.segment_lent || reloc_rec_q.chunk_lent) && !reloc_done_q;
@@ -233,6 +241,7 @@ module chn_lpm6_merge_commit
     if (!rst_n) begin
       present_q        <= 1'b0;
       covers_run_q     <= 1'b0;
+      collapsed_q      <= 1'b0;
       reloc_rec_q      <= '0;
       reloc_done_q     <= 1'b0;
       collapse_check_q <= 1'b0;
@@ -249,6 +258,7 @@ module chn_lpm6_merge_commit
         SEQ_IDLE: begin
           present_q    <= 1'b0;
           covers_run_q <= 1'b0;
+          collapsed_q  <= 1'b0;
           reloc_rec_q  <= '0;
           reloc_done_q <= 1'b0;
         end
@@ -268,6 +278,7 @@ module chn_lpm6_merge_commit
         end
 
         SEQ_GROUP: begin
+          collapsed_q  <= 1'b0;
           reloc_rec_q  <= '0;
           reloc_done_q <= 1'b0;
         end
@@ -350,6 +361,7 @@ module chn_lpm6_merge_commit
             commit_cover_q   <= 1'b0;
           end else if (commit_seq_child_done) begin
             collapse_check_q <= 1'b0;
+            collapsed_q <= collapse_check_q;
             child_read_q <= 1'b0;
             store_cmd_q <= '0;
             store_cmd_q.kind <= M6_STORE_COMMIT;

@@ -14,6 +14,7 @@ module chn_lpm6_merge_cover
     // Rule of the running entry
     input m6_build_cfg_t seq_cover_cfg,
     input logic          seq_cover_start,
+    input logic          seq_cover_drop,
     input logic          token_cover_commit_ok,
 
     // Pointers in range from the builder
@@ -103,6 +104,7 @@ module chn_lpm6_merge_cover
 
   state_e                           state_q;
   logic                             running_q;
+  logic                             drop_q;
   l6_ram_t                          ram_q;
   logic           [POOL_ADDR_W-1:0] addr_q;
   l6_cover_word_t                   word_q;
@@ -111,6 +113,7 @@ module chn_lpm6_merge_cover
   l6_cover_word_t                   read_word;
   l6_cover_word_t                   rule_word;
   l6_leaf_t                         read_leaf;
+  l6_leaf_t                         rule_leaf;
   logic                             rule_present;
 
   assign ram          = ram_q;
@@ -121,7 +124,8 @@ module chn_lpm6_merge_cover
   // The builder's leaf rule, on the cover as a leaf
   assign read_leaf    = m6_cover_leaf(m6_word_cover(read_word));
   assign rule_present = m6_mark_rule::present(seq_cover_cfg, read_leaf);
-  assign rule_word    = m6_cover_word(read_word.path, m6_leaf_cover(m6_mark_rule::apply(seq_cover_cfg, read_leaf)));
+  assign rule_leaf    = m6_mark_rule::apply(seq_cover_cfg, read_leaf);
+  assign rule_word    = m6_cover_word(read_word.path, m6_leaf_cover(rule_leaf));
 
   always_comb begin
     cover_ramq_push_valid = 1'b0;
@@ -139,6 +143,7 @@ module chn_lpm6_merge_cover
     if (!rst_n) begin
       state_q           <= ST_IDLE;
       running_q         <= 1'b0;
+      drop_q            <= 1'b0;
       ram_q             <= '0;
       addr_q            <= '0;
       word_q            <= '0;
@@ -146,6 +151,7 @@ module chn_lpm6_merge_cover
     end else begin
       if (seq_cover_start) begin
         running_q         <= 1'b1;
+        drop_q            <= seq_cover_drop;
         cover_seq_present <= 1'b0;
       end
       case (state_q)
@@ -153,7 +159,7 @@ module chn_lpm6_merge_cover
           if (item_pop) begin
             ram_q   <= m6_ram_cover(item_data[ITEM_W-1-:L6_STAGE_W]);
             addr_q  <= item_data[POOL_ADDR_W-1:0];
-            state_q <= ST_READ;
+            state_q <= drop_q ? ST_IDLE : ST_READ;
           end else if (running_q && !seq_cover_start) begin
             running_q <= 1'b0;
           end

@@ -190,24 +190,30 @@ package chn_lpm6_merge_pkg;
       .ROUTE_LEN_W(L6_LEN_W)
   ) m6_codec;
 
-  // Covers as leaves and back, with their marks
+  // Covers as leaves and back, with their marks. An invalid cover is an empty
+  // leaf, which keeps its mark.
   function automatic l6_leaf_t m6_cover_leaf(input l6_cover_t chunk_cover);
-    l6_leaf_t leaf;
-    leaf      = '0;
+    l6_leaf_t       leaf;
+    l6_route_data_t data;
+    data      = '{mark: chunk_cover.mark, len: '0, nh: '0};
     leaf.kind = chunk_cover.route.valid ? LEAF_ROUTE : LEAF_EMPTY;
     if (chunk_cover.route.valid) begin
-      leaf.data = l6_route_data_t'{mark: chunk_cover.mark, len: chunk_cover.route.len, nh: chunk_cover.route.nh};
+      data.len = chunk_cover.route.len;
+      data.nh  = chunk_cover.route.nh;
     end
+    leaf.data = data;
     return leaf;
   endfunction
 
   function automatic l6_cover_t m6_leaf_cover(input l6_leaf_t leaf);
     l6_route_data_t data;
     l6_cover_t      chunk_cover;
-    data = l6_route_data_t'(leaf.data);
+    data        = l6_route_data_t'(leaf.data);
     chunk_cover = '0;
+    if (!leaf.kind[1]) begin
+      chunk_cover.mark = data.mark;
+    end
     if (leaf.kind == LEAF_ROUTE) begin
-      chunk_cover.mark  = data.mark;
       chunk_cover.route = '{valid: 1'b1, len: data.len, nh: data.nh};
     end
     return chunk_cover;
@@ -330,16 +336,6 @@ package chn_lpm6_merge_pkg;
     return lens;
   endfunction
 
-  // Tracked lengths shorter than len
-  function automatic m6_lens_t m6_mark_below(input logic [L6_LEN_W-1:0] level_top, input logic [L6_LEN_W-1:0] len);
-    m6_lens_t lens;
-    for (int unsigned j = 0; j < L6_MARK_LENS; j++) begin
-      lens[j] = ((m6_mark_base(level_top) + L6_LEN_W'(j)) < len) &&
-          ((m6_mark_base(level_top) + L6_LEN_W'(j)) < level_top);
-    end
-    return lens;
-  endfunction
-
   // Which leaves an entry replaces, as in the IPv4 engine
   typedef leaf_rule#(
       .LEAF_T     (l6_leaf_t),
@@ -348,9 +344,12 @@ package chn_lpm6_merge_pkg;
   ) m6_route_rule;
 
   // Leaf rule of the builder and the cover rewrite, which takes a cover as a
-  // route or empty leaf: the replacement of m6_route_rule with the marks set.
-  // A route is present where a leaf or cover in range holds it merged, or
-  // holds a longer route that it encloses.
+  // leaf: the replacement of m6_route_rule with the marks set. A mark names
+  // the tracked routes of its stage that are merged and contain the position,
+  // less the leaf's own route. A delete whose fallback passes over such a
+  // route, because that route's delete committed and has not merged, leaves
+  // it in the fallback's or the empty leaf's mark. A route is present where a
+  // leaf in range holds it merged or names it.
   // verilator lint_off DECLFILENAME
   // verilator lint_off UNUSEDSIGNAL
   virtual class m6_mark_rule;
@@ -359,36 +358,40 @@ package chn_lpm6_merge_pkg;
       l6_route_data_t old_route;
       l6_route_data_t new_route;
       m6_lens_t       route_bit;
+      m6_lens_t       old_bit;
       m6_lens_t       fallback_bit;
       logic           old_is_route;
+      logic           old_longer;
+      logic           replaced;
 
       new_leaf     = m6_route_rule::apply(cfg, old_leaf);
       old_route    = l6_route_data_t'(old_leaf.data);
       new_route    = l6_route_data_t'(new_leaf.data);
       route_bit    = m6_mark_bit(cfg.level_top, cfg.route_len);
+      old_bit      = m6_mark_bit(cfg.level_top, old_route.len);
       fallback_bit = m6_mark_bit(cfg.level_top, new_route.len);
       old_is_route = old_leaf.kind == LEAF_ROUTE;
+      old_longer   = old_is_route && (old_route.len > cfg.route_len);
+      replaced     = (cfg.op == BUILD_ADD) ? !old_leaf.kind[1] && !old_longer : m6_route_rule::present(cfg, old_leaf);
 
-      if (old_is_route && (old_route.len > cfg.route_len)) begin
-        // Longer routes in range gain or lose the route's bit
-        if (cfg.op == BUILD_ADD) begin
-          new_route.mark.enclosing = old_route.mark.enclosing | route_bit;
-        end else if (cfg.op == BUILD_DELETE) begin
-          new_route.mark.enclosing = old_route.mark.enclosing & ~route_bit;
+      if ((cfg.op == BUILD_ADD) && replaced) begin
+        // The added route takes the mark of what it replaces, and that route once merged
+        new_route.mark.enclosing = old_route.mark.enclosing & ~route_bit;
+        if (old_is_route && !old_route.mark.provisional && (old_route.len < cfg.route_len)) begin
+          new_route.mark.enclosing = (old_route.mark.enclosing | old_bit) & ~route_bit;
         end
-      end else if (old_is_route && (cfg.op == BUILD_ADD)) begin
-        // The added route encloses what it replaces, and the replaced route once merged
-        new_route.mark.enclosing = old_route.mark.enclosing;
-        if ((old_route.len < cfg.route_len) && !old_route.mark.provisional) begin
-          new_route.mark.enclosing = old_route.mark.enclosing | m6_mark_bit(cfg.level_top, old_route.len);
-        end
-      end else if (old_is_route && (cfg.op == BUILD_DELETE) && (old_route.len == cfg.route_len)) begin
+      end else if (cfg.op == BUILD_ADD) begin
+        new_route.mark.enclosing = old_route.mark.enclosing | route_bit;
+      end else if ((cfg.op == BUILD_DELETE) && replaced) begin
         // A fallback that the deleted route's mark lacks is not merged yet
-        new_route.mark.enclosing   = old_route.mark.enclosing & m6_mark_below(cfg.level_top, new_route.len);
-        new_route.mark.provisional = (fallback_bit != '0) && ((old_route.mark.enclosing & fallback_bit) == '0);
+        new_route.mark.enclosing = old_route.mark.enclosing & ~fallback_bit;
+        new_route.mark.provisional = (new_leaf.kind == LEAF_ROUTE) && (fallback_bit != '0) &&
+                                     ((old_route.mark.enclosing & fallback_bit) == '0);
+      end else if (cfg.op == BUILD_DELETE) begin
+        new_route.mark.enclosing = old_route.mark.enclosing & ~route_bit;
       end
 
-      if (new_leaf.kind == LEAF_ROUTE) begin
+      if (!new_leaf.kind[1] && ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE))) begin
         new_leaf.data = new_route;
       end
       return new_leaf;
@@ -396,12 +399,18 @@ package chn_lpm6_merge_pkg;
 
     static function automatic logic present(input m6_build_cfg_t cfg, input l6_leaf_t old_leaf);
       l6_route_data_t old_route;
-      logic           enclosed;
+      logic           named;
       old_route = l6_route_data_t'(old_leaf.data);
-      enclosed  = ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE)) && (old_leaf.kind == LEAF_ROUTE) &&
-                  (old_route.len > cfg.route_len) &&
+      named     = ((cfg.op == BUILD_ADD) || (cfg.op == BUILD_DELETE)) && !old_leaf.kind[1] &&
                   ((old_route.mark.enclosing & m6_mark_bit(cfg.level_top, cfg.route_len)) != '0);
-      return (m6_route_rule::present(cfg, old_leaf) && !old_route.mark.provisional) || enclosed;
+      return (m6_route_rule::present(cfg, old_leaf) && !old_route.mark.provisional) || named;
+    endfunction
+
+    // An empty leaf that names a merged route keeps its node
+    static function automatic logic holds(input l6_leaf_t leaf);
+      l6_route_data_t data;
+      data = l6_route_data_t'(leaf.data);
+      return (leaf.kind == LEAF_ROUTE) || ((leaf.kind == LEAF_EMPTY) && (data.mark != '0));
     endfunction
   endclass
   // verilator lint_on UNUSEDSIGNAL
