@@ -216,7 +216,7 @@ bits of the 151-bit request data, is given below.
      - 128
      - four ``l6_leaf_t``, leaf i in bits [32i+31:32i]
    * - COV_k
-     - 31 + 8k
+     - 31 + 8k (``l6_cover_width``)
      - ``{path[119:120−8k], cover_mark, cover_route}``
    * - DEF
      - 23
@@ -224,11 +224,12 @@ bits of the 151-bit request data, is given below.
 
 The merge engine writes a cover as ``l6_cover_word_t``. The stage keeps only
 the 8k path bits it compares, and a read returns the full word with the path
-bits below them zero. The stage stores the cover mark with the route and
-takes its best match from the route bits alone. The cover RAM is addressed by
-the chunk's first word, like C_k. Dense chunks are 4-word aligned, so the word
-of a dense chunk is ``{pointer[15:2], key[7:6]}`` without an adder. Sparse and dense indexing,
-offsets and the sparse heads are the IPv4 engine's.
+bits below them zero. The chunk stage takes ``l6_cover_t`` (mark and route)
+as its ``cover_t`` parameter, stores the mark with the route and takes its
+best match from the route bits alone. The cover RAM is addressed by the
+chunk's first word, like C_k. Dense chunks are 4-word aligned, so the word of
+a dense chunk is ``{pointer[15:2], key[7:6]}`` without an adder. Sparse and
+dense indexing, offsets and the sparse heads are the IPv4 engine's.
 
 2.5 Resolve and results
 -----------------------
@@ -668,9 +669,8 @@ IPv4 engine's ``chn_merge_decode``, ``chn_merge_format``, ``chn_merge_build`` an
 ``chn_merge_ramq``.
 The builder is instanced with the IPv6 leaf, configuration and result types and
 ``COMPRESSED`` set, which adds the two set positions, the pointer results and a
-registered join stage. It takes the IPv6 leaf rule with its route marks and the
-present test from the IPv6 merge package, where the cover engine takes them
-too.
+registered join stage, and with ``m6_mark_rule`` as its rule class (section
+4.4).
 
 .. list-table::
    :header-rows: 1
@@ -692,21 +692,22 @@ too.
    * - ``chn_lpm6_merge_entry``
      - stage, position range, leaf rule and cover rule of the entry
    * - ``chn_merge_build``
-     - position stream, leaf rule, present test, up to two pointer positions
-       set, join rule, leaf packing, pointers in range for the cover rewrite
+     - position stream, rule and present test of its rule class, up to two
+       pointer positions set, join rule, leaf packing, pointers in range for
+       the cover rewrite
    * - ``chn_lpm6_merge_store``
      - allocation, segment, chunk and cover writes of a new node, commit
        barrier, paired cover write, frees
    * - ``chn_lpm6_merge_cover``
-     - read, leaf rule, present test and write of the covers below the route
+     - read, rule, present test and write of the covers below the route
    * - ``chn_lpm6_merge_long``
-     - long-route presence bitmap of every VRF
+     - presence bits of the routes of length 1 to 9 in every VRF
    * - ``chn_lpm6_merge_reloc``
      - copy-back of the blocks placed in a reserve page
    * - ``chn_lpm6_merge_pkg``
      - build configuration and result, path records, sequencer states and the
-       walk record, store command, leaf rule with route marks, present test,
-       helpers
+       walk record, store command, route mark helpers, the rule classes
+       ``m6_route_rule`` and ``m6_mark_rule``, helpers
 
 4.2 Table Format
 ----------------
@@ -726,13 +727,19 @@ cover word sits in COV\ :sub:`k` at the address of the chunk's first word.
        LF1
    * - Leaf word
      - LF1 or LF\ :sub:`k`
-     - four ``l6_leaf_t``, leaf i in bits [32i+31:32i]
+     - four ``l6_leaf_t`` {kind[31:30], data[29:0]}, leaf i in bits
+       [32i+31:32i]
    * - Route leaf
      - in a leaf word
-     - kind ROUTE, data {mark[7:0], len[7:0], nh[13:0]}
+     - kind ROUTE, data ``l6_route_data_t`` {mark[29:22], len[21:14],
+       nh[13:0]}
+   * - Empty leaf
+     - in a leaf word
+     - kind EMPTY, data {mark[29:22], 22'b0}
    * - Pointer leaf
      - in a leaf word
-     - kind SPARSE_PTR or DENSE_PTR, data ``l6_pointer_t`` {stage, 10'b0, addr}
+     - kind SPARSE_PTR or DENSE_PTR, data ``l6_pointer_t`` {stage[29:26],
+       10'b0, addr[15:0]}
    * - Sparse chunk
      - C\ :sub:`k`, one word
      - ``sparse_word_t``: up to 8 heads over byte k, count, base in LF\ :sub:`k`
@@ -741,21 +748,25 @@ cover word sits in COV\ :sub:`k` at the address of the chunk's first word.
      - ``code_word_t`` per 64 positions, each base rebased to its first leaf
    * - Cover word
      - COV\ :sub:`k`, chunk address
-     - ``l6_cover_word_t``: path ``addr[127:128-8k]`` left-aligned with the
-       bits below zero, cover mark, cover route
+     - ``l6_cover_word_t`` (151 bits): path[150:31] holding
+       ``addr[127:128-8k]`` left-aligned with the bits below zero,
+       cover_mark[30:23], cover_route[22:0]
    * - Default route
      - DEF, VRF
      - ``l6_route_t``
 
 LF1 word 0 is the shared EMPTY segment of every empty group and is never
-allocated or freed. Every pointer is an interval of its own, and equal
-neighbouring route leaves join only inside one block of their route. A chunk
-with at most 8 intervals is sparse, any other is dense.
+allocated or freed. Every pointer is an interval of its own. Equal
+neighbouring leaves join, marks included, and route leaves only inside one
+block of their route. A chunk with at most 8 intervals is sparse, any other is
+dense.
 
-Every route leaf and every cover carries a route mark of 8 bits, which decides
-route counts (section 4.8) and which lookups ignore. A route leaf keeps its
-length and next hop in the low bits, where the level-1 and chunk stages decode
-them. The fields of the mark are listed below.
+Every route leaf, every empty leaf and every cover, valid or not, carries a
+route mark ``l6_mark_t`` {provisional[7], enclosing[6:0]}, which decides route
+counts (section 4.8) and which lookups ignore. A route leaf keeps its length
+and next hop in the low bits, where the level-1 and chunk stages decode them,
+and an invalid cover or an empty leaf has its length and next hop zero. The
+fields of the mark are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -765,37 +776,42 @@ them. The fields of the mark are listed below.
      - Meaning
    * - enclosing
      - 7
-     - one bit for each tracked length of the stage, set while a shorter
-       route of that length that contains the leaf's route is in the trie
+     - one bit for each tracked length of the stage, set while a route of
+       that length that contains the position is merged, unless it is the
+       leaf's own route. The route named can be shorter or longer than the
+       leaf's own.
    * - provisional
      - 1
-     - the leaf was written as the fallback of a delete while the fallback
-       route itself was not merged. It answers lookups like any route leaf
-       but does not make its route present.
+     - set only in a route leaf or valid cover written as the fallback of a
+       delete while the fallback route itself was not merged. Such a leaf
+       answers lookups like any route leaf but does not make its route
+       present.
 
-The stage of a leaf is the stage of the node that holds it, and the stage of a
-cover is that of the parent node, which is the stage of the cover's route.
-Bit j of the enclosing set stands for a length of that stage as listed below.
+A route is merged when the last of its entries that the engine has merged is
+an add or modify. The stage of a leaf is the stage of the node that holds it,
+and the stage of a cover is that of the parent node, which is the stage of
+the cover's route. Bit j of the enclosing set stands for length base(s) + j of
+stage s, as listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
+   * - Stage s
      - Tracked lengths
-     - Bit j
+     - base(s)
    * - 1
-     - 10 to 15
-     - length 10 + j, bit 6 unused
+     - 10 to 15 (bit 6 unused)
+     - 10
    * - k = 2 to 15
      - 8k + 1 to 8k + 7
-     - length 8k + 1 + j
+     - 8k + 1
 
-A route of the longest length of a stage (16 at level 1, 8k + 8 at stage k)
-contains no other route of its stage, so that length is not tracked. Routes of
-length 1 to 9 are counted through the long-route presence bitmap (section 4.8)
-and are not tracked either. In the rules of section 4.4, bit(l) is the
-enclosing bit of a tracked length l and 0 for any other length, and below(l) is
-the set of tracked lengths shorter than l.
+The longest length of a stage (16 at level 1, 8k + 8 at stage k) is not
+tracked, because no longer route of the stage lies inside such a route, so its
+own leaf or cover always shows it. Routes of length 1 to 9 are counted through
+their presence bits (section 4.8) and are not tracked either. In the rules of
+section 4.4, bit(l) is the enclosing bit of a tracked length l and 0 for any
+other length.
 
 4.3 Walk and Cases
 ------------------
@@ -827,11 +843,11 @@ leaf words. The walk ends in one of the cases below.
      - a new route node at s with the route applied and a pointer to C at C's
        byte s
      - parent's pointer leaf word, with C's cover (the route if C's byte s is
-       in range, else none)
+       in range, else none, with an empty mark)
    * - a chunk C whose path parts from the prefix at byte d
      - a new route node at s (no cover), then a branch node at d with pointers
        to C and the new node (cover: C's old cover)
-     - parent's pointer leaf word, with C's cover cleared
+     - parent's pointer leaf word, with C's cover cleared, mark included
 
 A new node whose path would part from a sibling at the parent's own stage finds
 an empty or route leaf at its position, because every pointer is its own
@@ -839,32 +855,39 @@ interval, so it takes the second row and the parent gets a second pointer.
 
 A delete ends the walk without a write when it reaches no node at stage s. At
 the route node it applies the delete rule of section 4.4, and then the node is
-handled as listed below.
+handled as listed below. A leaf keeps its node when it is a route leaf or an
+empty leaf with a mark, and a cover keeps it when it is valid or has a mark,
+because the mark names a merged route of the stage.
 
 .. list-table::
    :header-rows: 1
 
    * - Route node after the rule
      - Action
-   * - a route or two pointers left
+   * - a leaf that keeps the node, or two pointers
      - written and committed at its parent
-   * - no route leaf and one pointer, child's cover invalid after the rule
+   * - one pointer and no leaf that keeps the node, child's cover after the
+       rule neither valid nor marked
      - collapsed: the parent's pointer leaf word points at the child, and the
        child's cover becomes the node's cover, on one token
-   * - no route leaf and one pointer, child's cover valid after the rule
-     - kept, because the node still holds that route as the child's cover
-   * - no route and no pointer
-     - removed: its parent is rebuilt with the position set to the node's cover
-       route, or EMPTY, and is itself collapsed if it is then left with one
-       pointer and no route
+   * - one pointer and no leaf that keeps the node, child's cover after the
+       rule valid or marked
+     - kept, because the child's cover still holds a route of the node's stage
+   * - no leaf that keeps the node and no pointer
+     - removed: its parent is rebuilt with the position set to the node's
+       cover as a leaf (a route leaf, or an empty leaf, with the cover's mark),
+       and is itself collapsed if it is then left with one pointer and no leaf
+       that keeps it
 
-The collapse check reads the child's cover word before it decides. An add never
-collapses a node.
+The collapse check reads the child's cover word and applies the rule to it
+before it decides. An add never collapses a node.
 
-A leaf or cover that moves keeps its mark. This holds for a parent leaf that
-becomes a new node's cover, a cover that returns to its parent position when
-its node is removed, a collapsed node's cover handed to its child, and the
-cover set when a route node or a branch node is inserted above a node.
+A leaf or cover that moves keeps its mark, because it stays in the same stage.
+This holds for the parent leaf that becomes a new route node's cover (row 2),
+the old cover of C that a route node or branch node inserted above it takes
+(rows 3 and 4), a cover that returns to its parent position when its node is
+removed, and a collapsed node's cover handed to its child. The new cover of C
+in rows 3 and 4 is a new value and starts with an empty mark.
 
 4.4 Build
 ---------
@@ -876,33 +899,40 @@ the leaf rule below inside the position range, overrides up to two positions
 with given leaves (the pointers of a rebuilt parent or a branch node), applies
 the join rule one cycle later, and packs the new leaves four to a word into the
 new leaf buffer.
-It reports whether the node changed, holds a route leaf, its pointer count (0,
-1 or more) with the last pointer, and whether the route is present in range
-(section 4.8). Each old pointer in range is pushed to the cover queue, two
-banks of 128 entries filled and drained in turn, so a whole chunk's pointers
-fit while each array stays under the synthesis memory limit.
-A new node is built from an empty node of one EMPTY interval.
+It reports whether the node changed, whether it holds a leaf that keeps it
+(section 4.3), its pointer count (0, 1 or more) with the last pointer, and
+whether the route is present in range (section 4.8). A change of marks alone
+counts as a change, so the node is rebuilt. Each old pointer in range is
+pushed to the cover queue, two banks of 128 entries filled and drained in
+turn, so a whole chunk's pointers fit while each array stays under the
+synthesis memory limit.
+A new node is built from an empty node of one EMPTY interval with no mark.
 
-The leaf rule for an add or modify of route P (length L) is listed below. O is
-the old leaf at a position in range, with length l, enclosing set E and
-provisional flag V.
+The builder takes its leaf rule from its ``RULE_T`` class parameter, whose
+static functions are ``apply`` (the new leaf at a position in range),
+``present`` (whether the old leaf shows the entry's route) and ``holds``
+(whether a new leaf keeps its node). The IPv4 engine uses ``leaf_rule`` of
+the merge package, the IPv6 engine ``m6_mark_rule`` of its merge package, which
+applies ``m6_route_rule`` (``leaf_rule`` on the IPv6 types) and sets the marks.
+The cover engine and the collapse check call the same class on a cover taken
+as a leaf, in which an invalid cover is an empty leaf that keeps its mark.
+
+The rule for an add or modify of route P (length L) is listed below. O is the
+old leaf at a position in range, with length l and enclosing set E.
 
 .. list-table::
    :header-rows: 1
 
    * - Old leaf O
      - New leaf
-   * - EMPTY
-     - P, with an empty enclosing set, not provisional
-   * - route, l ≤ L
-     - P, not provisional, with enclosing set E plus bit(l) when l < L and O
-       is not provisional
+   * - EMPTY, or route with l ≤ L
+     - P, not provisional, with enclosing set E, plus bit(l) when O is a
+       route with l < L that is not provisional, less bit(L)
    * - route, l > L
      - O, with bit(L) added to E
 
-A delete of route P (length L) writes its fallback F (length f) only when F
-lives in stage s, and otherwise empties the positions of P. Its rule is listed
-below.
+A delete of route P (length L) has a fallback F (length f), which it writes
+only when F lives in stage s. Its rule is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -910,23 +940,27 @@ below.
    * - Old leaf O
      - New leaf
    * - route, l = L, F in stage s
-     - F, with enclosing set E ∩ below(f), provisional when f is tracked and
+     - F, with enclosing set E less bit(f), provisional when f is tracked and
        E lacks bit(f)
    * - route, l = L, no F in stage s
-     - EMPTY
-   * - route, l > L
+     - EMPTY, with enclosing set E
+   * - any other route or EMPTY
      - O, with bit(L) removed from E
 
-Every other leaf, pointers included, is kept as it is. The cover engine applies
-the same rule to the cover of each child in range (section 4.6), where the
-cover stands for the pointer position's leaf and an invalid cover for EMPTY.
+A pointer is kept as it is by both rules. A delete keeps every bit of E but
+bit(f) in the leaf it writes, so a merged route of the stage that the fallback
+passes over stays named. A fallback passes over a merged route when that
+route's delete has committed but is not merged yet, and the delta buffer has
+passed its fallback on to the deletes inside it (Chinle-LPM IPv6 Engine
+Interface Specification, section 5.6).
 
 4.5 Store and Commit
 --------------------
 
 A node that changed is written to new blocks: the segment (class
 log2(⌈n/4⌉) words) and, for a chunk, the chunk block (class 0 sparse, 2 dense)
-and its cover word. An all-empty group takes LF1 word 0 without an allocation.
+and its cover word. A group with no pointer and no leaf that keeps it takes
+LF1 word 0 without an allocation.
 Segment words are read back from the new buffer and pushed as their queue has
 room, with the read latency covered by a count of reads in flight. Every block
 is aligned to its size, as the buddy allocator returns it, so the engine ORs a
@@ -976,10 +1010,16 @@ value at the take, and it only delays an entry that follows another at once.
 
 After the commit of a route node, each pointer of the old node in range is
 taken from the cover queue. Its cover word is read from COV\ :sub:`t` of the
-pointer's stage, the leaf rule of section 4.4 is applied to the cover, the
-cover is checked for the route's presence (section 4.8), and the word is
-written back when it changed. One cover is in flight at a time, which costs
-about two tokens per cover.
+pointer's stage, the rule of section 4.4 is applied to the cover with the
+route node's build settings (``seq_cover_cfg``), the cover is checked for the
+route's presence (section 4.8), and the word is written back when it changed.
+One cover is in flight at a time, which costs about two tokens per cover.
+
+When the route node has just collapsed, the commit asserts ``seq_cover_drop``
+and the cover engine takes the child's pointer from the queue without reading
+its cover. The child then holds the collapsed node's cover, which belongs to
+the stage above and whose mark would be misread in the route's stage, and the
+collapse check has already applied the rule to the child's own cover.
 
 4.7 Long Entries
 ----------------
@@ -1012,29 +1052,38 @@ below.
    * - default route
      - the VRF's DEF word read before the write is valid
    * - route of length 1 to 9
-     - its bit in the long-route presence bitmap, read when the entry is taken,
-       is set
+     - its presence bit is set
    * - route of length L = 10 to 128
-     - a leaf of the route node in the entry's range, or the cover of a child
-       in that range, holds a route of length L and is not provisional, or
-       has bit(L) in its enclosing set. Covers are seen in the cover rewrite
-       or the collapse check.
+     - in the route node, a leaf in the entry's range, or the cover of a child
+       in that range, holds a route of length L that is not provisional, or
+       is a route or EMPTY with bit(L) in its enclosing set
 
-The long-route presence bitmap holds one bit for each of the 1,022 prefixes of
-length 1 to 9 in every VRF, at index 2\ :sup:`len` − 2 plus the prefix's top
-len bits. It takes ``NUM_VRF`` × 1,022 flops (16,352 in the full build, 2,044
-in the reduced one), cleared by reset, and its read is registered. The bit is
-set when an add or modify of the prefix retires and cleared when a delete
-retires. A long entry's count therefore depends on no leaf. Level-1 marks track
-only lengths 10 to 15, so a long entry changes no mark of a longer leaf, and a
-group in which it changes no leaf is not written.
+Covers are seen in the cover rewrite and in the collapse check, and only
+those of the children of a route node that existed before the entry. An add
+that builds its route node anew therefore always counts, and a delete that
+finds no route node never does.
+
+The presence bits are kept in ``chn_lpm6_merge_long``, one for each of the
+1,022 prefixes of length 1 to 9 in every VRF, at key 2\ :sup:`l` − 2 plus the
+prefix's top l bits. The unit reads the bit of the running entry into a
+register when the entry is taken and when each of its steps resumes
+(``intake_long_start``), and sets or clears it when the entry retires
+(``intake_long_retire``). It holds ``NUM_VRF`` × 1,022 flops (16,352 in the
+full build, 2,044 in the reduced one), cleared by reset. A long
+entry's count therefore depends on no leaf. Level-1 marks track only lengths
+10 to 15, so a long entry changes no mark, and a group in which it changes no
+leaf is not written.
 
 For the routes of length 10 to 128 the marks keep one invariant. While a
-tracked route F is in the trie, every leaf and cover in F's range that holds a
-longer route of F's stage has bit(f) set. F's add sets it on the longer leaves
-it finds, and a later add of a longer route inside F copies it from the leaf it
-replaces. A route whose positions are all held by longer routes of its stage
-therefore remains present through their enclosing sets.
+tracked route R of stage s is merged, every leaf in R's range in its stage-s
+node that is not a pointer, and every cover in that range, either holds R, not
+provisional, or has bit(r) in its enclosing set. R's add writes R or sets the
+bit in every position, and a later add inside R takes the bit over from the
+leaf it replaces. A delete inside R keeps it, whatever fallback it writes, and
+only R's own delete clears it. R is therefore found when longer routes of its
+stage hold all its positions, and also when deletes inside R were merged
+ahead of R's own delete with the shorter fallback, or none, that R's committed
+delete passed on to them.
 
 The delta buffer offers a VRF's entries in index order, so a delete can be
 merged before the add of its fallback F, whether the CPU named F or the buffer
@@ -1127,6 +1176,22 @@ properties below.
        every reserve page home
    * - handshakes
      - allocation and free requests are held stable until accepted
+   * - route marks (``g_rule[0].a_rule_mark``, ``g_rule[1].a_rule_mark``)
+     - a new leaf from the builder (0) or a new cover from the cover rewrite
+       (1) names only lengths tracked in its stage and never its own length,
+       and an empty leaf or invalid cover carries nothing but such a mark
+   * - provisional routes (``g_rule[0].a_rule_provisional``,
+       ``g_rule[1].a_rule_provisional``)
+     - a provisional route is kept from the old leaf, or is the fallback of a
+       delete at a tracked length
+   * - cover stage (``a_cover_stage``)
+     - the cover rewrite reads only covers that hold no route or a route of
+       the route node's stage
+   * - delete count (``a_delete_count_node``)
+     - a delete of length 10 to 128 counts down only when its walk reached the
+       route node
+   * - new node count (``a_new_node_counts``)
+     - an add of length 10 to 128 that builds its route node anew counts up
 
 4.11 Unit Testbench
 -------------------
@@ -1185,8 +1250,9 @@ route added again over its pending delete once the halves have retired. The
 split route is then added, modified and deleted once more. In the last group
 a /10, a /12 and a /48 are added, then a /29 whose node is inserted above the
 /48's node and a /25 beside the /29, and all five are deleted in both orders,
-and again with a /26 in place of the /29. The pulses that the two faults of
-section 4.8 affect fail until those faults are mended.
+and again with a /26 in place of the /29. The third group holds the cases of
+finding MK-1 and the last group the case of MK-2 (Chinle-LPM IPv6 Engine
+Design Review Record, section 4).
 
 The merge times below, from offer to retirement at one token in 8 cycles, were
 measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``).
