@@ -244,8 +244,8 @@ Record, section 1.2).
 
 VRF_ROUTES was wrong in the two cases below. RC-1 was shown by
 ``test_fallback_count`` and RC-2 in the merge engine unit testbench. Their fix
-adds a route mark to every route leaf and cover and a presence bitmap for the
-routes of length 1 to 9, which changes the trie's table format (Chinle-LPM IPv6
+adds a route mark to every leaf and cover that is not a pointer and a presence
+bit for each route of length 1 to 9, which changes the trie's table format (Chinle-LPM IPv6
 Engine Microarchitecture, sections 4.2, 4.4 and 4.8). Lookups are unchanged.
 The table below lists each case with its severity, the fix and the tests that
 cover it.
@@ -272,7 +272,7 @@ cover it.
      - A delete whose fallback is not yet merged writes the fallback's leaves
        and covers provisional, and a provisional leaf does not make its route
        present. The count of a route of length 1 to 9 comes from a presence
-       bitmap per VRF, set and cleared as its entries retire.
+       bit per prefix and VRF, set and cleared as its entries retire.
      - ``test_fallback_count``, ``test_pending_fallback_count``,
        ``test_route_count_random``, and the merge engine unit testbench's
        count cases that offer a delete before the add of its fallback, with
@@ -284,13 +284,73 @@ cover it.
        In the same way, 4600::/14 added again with a new next hop under
        4600::/16 to 4603::/16 was counted a second time.
      - medium
-     - Every route leaf and cover carries the set of shorter routes of its
-       stage that contain it and are in the trie, and a route is present when
-       a leaf or cover in its range holds it, not provisional, or names it in
-       that set. Level
-       1 tracks lengths 10 to 15, and shorter routes are counted through the
-       presence bitmap.
+     - Every leaf and cover that is not a pointer carries a mark naming the
+       merged routes of its stage that contain its position, other than its
+       own route. A route is present when a leaf or cover in its range holds
+       it, not provisional, or names it. Level 1 tracks lengths 10 to 15, and
+       shorter routes are counted through their presence bits.
      - ``test_hidden_route_count``, ``test_route_count_random``, and the merge
        engine unit testbench's count cases of a route under longer routes of
        its stage (a /20 under both /21s, a /14 under four /16s, a /5 under
        both /6s and a /127 under both /128s), each modified and deleted
+
+4. Review of the Route Mark Change
+==================================
+
+The change of section 3 was reviewed from its written design by a reviewer
+who had the requirements, the plan, the interface specification (mainly
+sections 4.2, 5, 6, 7 and 9.2), the microarchitecture (sections 2.4 and 4.2 to
+4.8) and the change. The reviewer worked every case by hand through the rules
+as written, read no RTL and ran no simulation. Apart from the two findings
+listed below, every case worked came out right, both faults of section 3
+included. Section numbers refer to the Chinle-LPM IPv6 Engine
+Microarchitecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - MK-1
+     - A merged route lost its mark when a fallback passed over it. In VRF 0,
+       4600::/15, 4600::/16 and 4601::/16 were added and merged, so the /15
+       lived only in the marks of the two /16 leaves. A far /128 add, the
+       deletes of both /16s with the /15 as fallback and the /15's delete
+       with none then committed back to back, and the /15's delete passed
+       its fallback on to the pending /16 deletes. Merged first, these
+       emptied both positions and, under the rule as proposed, dropped the
+       /15's bit as well. The /15's delete then found it absent and was not
+       counted, so VRF_ROUTES ended at 1 instead of 0. A re-add of the /15
+       over its pending delete was counted twice, and with 2001:db8::/31 and
+       its two /32s the emptied node was removed with the same result.
+     - high
+     - A mark names every merged tracked route of its stage that contains the
+       position, other than the leaf's own, so a delete keeps every bit but
+       the fallback's. An empty leaf or invalid cover keeps its mark, and a
+       marked empty leaf keeps its node (sections 4.2 to 4.4). The reviewer
+       proposed a stand-in route leaf of the skipped route's length. The
+       marked empty leaf was built instead, because the mark keeps every
+       covering merged route without a leaf of an invented next hop.
+     - the merge engine unit testbench's cases that split a /15 by its /16s
+       and a /31 by its /32s, alone and under a /14 or a /30, with the split
+       route added again over its pending delete, and ``test_teardown_count``
+   * - MK-2
+     - The new cover of the lower node C, when a node is inserted above it,
+       had no stated mark and could be read as keeping C's old one, whose
+       bits stand for lengths of another stage. With 2000::/10, 2000::/12
+       and 2001:db8:1::/48 merged, the /48's node had the /12 as its cover
+       with the /10's bit (bit 0). 2001:db8::/29 then inserted a stage-3 node
+       above it, and a kept bit 0 would mean length 25 there, so the add of
+       2001:d80::/25 would be taken as present and not counted, and its
+       delete would count one too many.
+     - low
+     - C's new cover is the route, or none, with an empty mark, and the
+       present test reads only the covers of the children of a route node
+       that existed before the entry (sections 4.3 and 4.8).
+     - the merge engine unit testbench's case of a /10, a /12 and a /48 with a
+       /29 inserted above the /48's node and a /25 beside it, deleted in both
+       orders and again with a /26, and ``test_teardown_count``
