@@ -1265,27 +1265,29 @@ measured by ``make test`` (seed 1, printed in ``build/test/unit/lpm6_merge.log``
    * - default route add or delete
      - 114 to 122
    * - level-1 /12 or /16 add, modify or delete
-     - 118 to 134
+     - 115 to 136
    * - /48 in a new node under the group
      - 420
    * - /64 in a new node, parent rebuilt
      - 694 to 757
    * - /64 that inserts a branch node
-     - 771 to 824
+     - 770 to 824
    * - /56 above an existing /64 node
      - 544
    * - /128 whose path skips twelve bytes
      - 703
    * - delete that collapses a node
-     - 521 to 969
+     - 510 to 933
    * - delete that removes a node
-     - 410 to 815
+     - 408 to 815
    * - /64 delete in a dense node with the reserve lent and copied back
      - 1,378 to 1,414
    * - /128 delete in a sparse node with the reserve lent and copied back
      - 910
    * - /8 over 4 groups, /6 over 16 groups
-     - 485 to 503, 1,948
+     - 485 to 503, 1,845 to 1,948
+   * - /5 add, modify or delete over 32 groups
+     - 3,132
    * - /49 add, modify or delete over 128 nodes
      - 2,715
 

@@ -111,7 +111,9 @@ second every file of the lpm6 build.
      - 70 of 72 hit, 2 listed as known issues
      -
 
-The branches of ``rtl/lpm6`` fall short of 90 % in the copy-back unit
+These figures were measured before the route marks of the merge engine
+(Chinle-LPM IPv6 Engine Microarchitecture, section 4.8) were added. The
+branches of ``rtl/lpm6`` fall short of 90 % in the copy-back unit
 (``chn_lpm6_merge_reloc``), which only the merge engine testbench reaches. Its
 two cover points are listed as known issues (section 3.5).
 
@@ -135,16 +137,11 @@ the times are above those of a quiet machine. The IPv6 share of ``make test``
 was 22.3 CPU-minutes and that of ``make coverage`` 16.5, of which 10.5 went to
 building the three models.
 
-The rows of the tests of section 3.10 were measured through their own result
-files, two runs at a time, on RTL where each of them fails except
-``test_insert_above_deeper`` from the usual start state and from start state
-11. A failing run stops at its 40th error or at its first failed check, so
-these times are below those of passing runs, and they are left out of the
-total. The four route count tests that follow ``test_fallback_count`` were
-measured one at a time through their own result files, the first three on a
-quiet machine and ``test_teardown_count`` at a load of about 7 on 8 cores.
-They fail on VRF_ROUTES but run to their end, so their times are those of
-full runs, and they are left out of the total as well.
+The rows of the tests of section 3.10, with their runs from random start
+states, were measured through their own result files, up to three runs at a
+time, on a machine shared with other jobs at a load of 7 to 10 on 8 cores.
+All of these runs pass. They were measured apart from the other rows,
+so they are left out of the total.
 
 ==============================================  ============  ============
 Run                                                     Test      Coverage
@@ -188,23 +185,23 @@ Run                                                     Test      Coverage
 ``test_mc6_new_node``                                     37
 ``test_mc6_cover_before_retire``                          28
 ``test_mc6_reclaim``                                      61
-``test_insert_above_deeper``                              11
-``test_insert_above_random``                              31
-``test_collapse_pages``                                   22
-``test_path_delete_pages``                                39
-``test_long_route_count``                                 18
+``test_insert_above_deeper``                               6
+``test_insert_above_random``                              25
+``test_collapse_pages``                                   17
+``test_path_delete_pages``                                22
+``test_long_route_count``                                 16
 ``test_fallback_count``                                   12
-``test_hidden_route_count``                               32
-``test_pending_fallback_count``                           46
-``test_route_count_random``                               46
-``test_teardown_count``                                   20
+``test_hidden_route_count``                               29
+``test_pending_fallback_count``                           45
+``test_route_count_random``                               47
+``test_teardown_count``                                   22
 ``test_reset_first_cycle`` from a random start            11
 ``test_small_table`` from a random start                  41
-``test_insert_above_random``, random start                 5
-``test_insert_above_deeper``, start state 3                6
-``test_insert_above_deeper``, start state 11              12
+``test_insert_above_random``, random start                28
+``test_insert_above_deeper``, start state 3                7
+``test_insert_above_deeper``, start state 11               7
 ``test_insert_above_deeper``, start state 19               7
-``test_insert_above_deeper``, start state 29               7
+``test_insert_above_deeper``, start state 29               9
 ``test_insert_above_deeper``, start state 41               7
 ``dv/unit/lpm6_update``                                   33            26
 ``dv/unit/lpm6_alloc``                                     6             3
@@ -219,9 +216,9 @@ total                                                   1335           988
 
 The run of the merge engine testbench from a random start state
 (``unit.lpm6_merge_start``) is not in the table. Through its own target,
-``make build/test/unit/lpm6_merge_start.log``, run beside the four-state
-run at a load of 10 to 14 on 8 cores, it took 14 CPU-seconds, against 16 for
-the four-state run.
+``make build/test/unit/lpm6_merge_start.log``, at a load of 7 to 10 on 8
+cores, it took 12 CPU-seconds, as did the four-state run through its own
+target.
 
 3. Test Plan
 ============
