@@ -75,7 +75,18 @@ module chn_lpm6_merge_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic                              commit_collapse,
     input logic                              reloc_move_start,
-    input logic                              reloc_move_chunk
+    input logic                              reloc_move_chunk,
+
+    // Route marks: the rule of the builder (0) and of the cover rewrite (1),
+    // and the count pulse of the running entry
+    // verilator lint_off UNUSEDSIGNAL
+    input m6_build_cfg_t   [1:0] rule_cfg,
+    input logic            [1:0] rule_valid,
+    input l6_leaf_t        [1:0] rule_old_leaf,
+    input l6_leaf_t        [1:0] rule_new_leaf,
+    input l6_delta_route_t       entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                  merge_regs_route_valid
 );
 
   // Assertions are disabled by the unit's asynchronous reset
@@ -254,6 +265,106 @@ module chn_lpm6_merge_chk
                    merge_alloc_req_valid && !alloc_merge_req_ready |=> merge_alloc_req_valid && $stable(
       merge_alloc_req
   ));
+
+  // ===========================================================================
+  // Route marks
+  // ===========================================================================
+
+  // verilator lint_off UNUSEDSIGNAL
+
+  // A mark names only lengths tracked in its stage (six in a group, seven in a
+  // chunk), never the leaf's own, and an empty leaf carries nothing but them
+  function automatic logic mark_fits(input logic [L6_LEN_W-1:0] level_top, input l6_leaf_t leaf);
+    l6_route_data_t data;
+    logic           tracked;
+    logic           own;
+    data    = l6_route_data_t'(leaf.data);
+    tracked = (level_top != L6_LEN_W'(16)) || !data.mark.enclosing[L6_MARK_LENS-1];
+    own     = (data.mark.enclosing & m6_mark_bit(level_top, data.len)) != '0;
+    case (leaf.kind)
+      LEAF_ROUTE: return tracked && !own;
+      LEAF_EMPTY: return tracked && !data.mark.provisional && (data.len == '0) && (data.nh == '0);
+      default:    return 1'b1;
+    endcase
+  endfunction
+
+  // A provisional route is kept from the old leaf, or is the fallback of a
+  // delete at a tracked length
+  function automatic logic provisional_fits(input m6_build_cfg_t cfg, input l6_leaf_t old_leaf,
+                                            input l6_leaf_t new_leaf);
+    l6_route_data_t old_data;
+    l6_route_data_t new_data;
+    l6_route_data_t fallback;
+    logic           kept;
+    logic           written;
+    old_data = l6_route_data_t'(old_leaf.data);
+    new_data = l6_route_data_t'(new_leaf.data);
+    fallback = l6_route_data_t'(cfg.new_leaf.data);
+    kept     = (old_leaf.kind == LEAF_ROUTE) && old_data.mark.provisional && (old_data.len == new_data.len) &&
+               (old_data.nh == new_data.nh);
+    written  = (cfg.op == BUILD_DELETE) && (cfg.new_leaf.kind == LEAF_ROUTE) && (fallback.len == new_data.len) &&
+               (fallback.nh == new_data.nh) && (m6_mark_bit(cfg.level_top, new_data.len) != '0);
+    return (new_leaf.kind != LEAF_ROUTE) || !new_data.mark.provisional || kept || written;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar rule = 0; rule < 2; rule++) begin : g_rule
+    a_rule_provisional :
+    assert property (@(posedge clk) disable iff (!rst_n) rule_valid[rule] |-> provisional_fits(
+        rule_cfg[rule], rule_old_leaf[rule], rule_new_leaf[rule]
+    ));
+
+    a_rule_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) rule_valid[rule] |-> mark_fits(
+        rule_cfg[rule].level_top, rule_new_leaf[rule]
+    ));
+  end
+
+  // A cover below the route node holds a route of the node's stage or none,
+  // so the rewrite never reads the cover that a collapse has just moved
+  // verilator lint_off UNUSEDSIGNAL
+  l6_route_data_t cover_old_route;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign cover_old_route = l6_route_data_t'(rule_old_leaf[1].data);
+
+  a_cover_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rule_valid[1] && (rule_old_leaf[1].kind == LEAF_ROUTE) |->
+      m6_level_top(
+      l6_stage_of_len(cover_old_route.len)
+  ) == rule_cfg[1].level_top);
+
+  // Route node of a short entry reached by the walk, and a new route node built
+  logic short_entry;
+  logic route_node_q;
+  logic new_node_q;
+
+  assign short_entry = (entry.len != '0) && !l6_long_entry(entry.len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_node_q <= 1'b0;
+      new_node_q   <= 1'b0;
+    end else if (merge_delta_take) begin
+      route_node_q <= 1'b0;
+      new_node_q   <= 1'b0;
+    end else if (seq_state == SEQ_DECIDE) begin
+      route_node_q <= route_node_q || (seq_job == JOB_ROUTE);
+      new_node_q   <= new_node_q || (seq_job == JOB_NEW);
+    end
+  end
+
+  // A delete counts down only a route that its walk found a node for, and an
+  // add that builds the route's node anew always counts up
+  a_delete_count_node :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire && short_entry && entry.del && merge_regs_route_valid |-> route_node_q);
+
+  a_new_node_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge_delta_retire && short_entry && !entry.del && new_node_q |-> merge_regs_route_valid);
 
   // ===========================================================================
   // Cover points
