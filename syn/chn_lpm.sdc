@@ -33,12 +33,12 @@ set_clock_latency $clock_insertion [get_clocks clk]
 # budget over both corners. Source latency stays after the tree is built.
 # The layout check fails if a routed tree leaves the span.
 #
-# The skew limit does not hold the tree's depth. The layout checked against
-# these values built its tree from one buffer family and clocked the flops
-# from 290 ps at BC to 625 ps at WC, 75 ps later than the first tree and
-# past the late end, so the check fails (target.pnr_timing in the known
-# issues). Clock tree synthesis may also delay the tree toward the middle of
-# this span (407.5 ps at WC), which lies below the depth of both trees.
+# The skew limit does not hold the tree's depth. Of the layouts checked
+# against these values, one clocked its latest flops at 625 ps at WC, past
+# the late end, and failed the check, and two others passed with 546 and
+# 565 ps (weakness.pnr_tree_depth in the known issues). Clock tree synthesis
+# may also delay the tree toward the middle of this span (407.5 ps at WC),
+# which lies below the depth of every tree so far.
 #
 # The early value launches inputs at hold and captures outputs at setup, and
 # the late value launches inputs at setup and captures outputs at hold, so no
