@@ -102,17 +102,17 @@ second every file of the lpm6 build.
      - Lines
      - Branches
    * - ``rtl/lpm6``
-     - 90.1 % (200 of 222)
-     - 88.7 % (376 of 424)
+     - 90.6 % (221 of 244)
+     - 88.7 % (385 of 434)
    * - every file of the lpm6 build
-     - 94.8 % (604 of 637)
-     - 93.8 % (926 of 987)
+     - 94.4 % (625 of 662)
+     - 93.8 % (935 of 997)
    * - cover points of section 3
      - 70 of 72 hit, 2 listed as known issues
      -
 
-These figures were measured before the route marks of the merge engine
-(Chinle-LPM IPv6 Engine Microarchitecture, section 4.8) were added. The
+These figures were measured at revision d8c5aa5, with the route marks of
+the merge engine (Chinle-LPM IPv6 Engine Microarchitecture, section 4.8). The
 branches of ``rtl/lpm6`` fall short of 90 % in the copy-back unit
 (``chn_lpm6_merge_reloc``), which only the merge engine testbench reaches. Its
 two cover points are listed as known issues (section 3.5).
